@@ -1,0 +1,274 @@
+Juneau-LPM design
+=================
+
+Juneau-LPM follows the lookup scheme of "A Time Efficient Algorithm Based on
+Bloom Filters for Longest Prefix Matching in IP Lookups" (Section IV): a
+table indexed by the leading address bits tells which prefix lengths are
+present, a Bloom filter is queried at those lengths, and hash tables are
+probed longest first. We widen the paper's first-byte table to the top 16
+bits, use one blocked Bloom filter shared by every length and both families
+instead of twelve, and hold every route in one two-choice cuckoo hash table.
+The filter's counting counters live in external memory and belong to the
+update engine, as in the paper's Section IV-B. Field layouts and the
+externally visible rules are in interface.rst; this document explains how
+the block is built.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``jl_req``
+     - intake, reorder-slot allocation against 128 credits, probe-work
+       credits, index address, filter hashes for every candidate length,
+       held intake cycles for the engine
+   * - ``jl_idx``
+     - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
+       correction, and the engine's walk port
+   * - ``jl_bf``
+     - query expansion, 32 filter banks with per-bank queues, reassembly of
+       each lookup's positive lengths in order
+   * - ``jl_prb``
+     - lookup context by reorder slot, two probe lanes, 8 hash-table banks of
+       four way RAMs, entry correction and compare, and the engine's bucket
+       port
+   * - ``jl_rob``
+     - 128-slot result store and in-order release
+   * - ``jl_upd``
+     - commands, counter memory, cuckoo placement, index walks, fence and
+       initialisation
+   * - ``jl_csr``
+     - registers, seeds, statistics, error log and interrupt
+
+Shared modules: ``jl_ram_sp`` (single-port RAM wrapper), ``jl_fifo``,
+``jl_skid``, ``jl_rst_sync``, ``jl_h3`` (one H3 hash), ``jl_secded_enc`` and
+``jl_secded_dec``. Every width, field position and code is a localparam in
+``rtl/include/jl_defs.vh``.
+
+Lookup path
+-----------
+
+A request is accepted when ``jl_req`` has a free reorder slot, lookups are
+enabled, the filter stage's input buffer has room and the probe-work pool
+holds the family's candidate count (16 or 48). The slot is the request's
+sequence number modulo 128, and the tag and family are written into
+``jl_rob`` at acceptance, so neither travels down the pipe.
+
+The front end is fixed-latency and never stalls. The cycle after acceptance
+``jl_req`` issues the index read, and ``JL_IDX_RD_LAT`` (3) cycles later
+``jl_idx`` presents the corrected entry to ``jl_bf``. In the same cycles
+``jl_req`` computes the filter part (hash bits 52:0) for all 48 candidate
+lengths with one prefix-XOR network. H3 is linear, so the hash at length L
+is a fixed term for (family, L) XOR the running XOR of the seed rows of the
+set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
+same cycle as the index result.
+
+``jl_bf`` turns each lookup into one query per set mask bit. Each query's
+rank among the same-bank queries of its lookup is computed in the buffer
+stages, so the expander, which works on the two oldest lookups, only adds
+small ranks. Every bank queue takes up to two queries a cycle. Each bank
+reads one word a cycle, and the read answers every query waiting in that
+bank's queue for the same word, so a stream of identical lookups whose
+lengths share a bank still runs at one lookup a cycle. A query is positive
+when all six of its bits are set or the word's parity is bad. The
+reassembly window holds at least 16 lookups in arrival order with a pending
+and a positive bit per length, and releases the oldest one per cycle once
+its last query has returned. A lookup with no positive length, or with an
+uncorrectable index entry, goes straight to ``jl_rob``.
+
+``jl_prb`` keeps the context of every lookup with positive lengths by
+reorder slot. Lane 0 serves even slots and lane 1 odd slots. Each cycle a
+lane picks its oldest ready lookup (the age pick is split over two
+registered levels), hashes its longest remaining positive length and
+requests both banks of the probe. A probe runs only when it gets both banks
+in the same cycle. The eight entries are corrected and compared with the
+key. A clean match ends the lookup. Otherwise the length is dropped and the
+lookup returns to the ready set, and when no length remains the short match
+from the index, or the default, is the answer. A probe that found no clean
+match but read an uncorrectable entry ends the lookup with the error kind.
+
+``jl_rob`` takes up to three results a cycle, fills in the family's
+default next hop, and releases the head slot when it is filled and the
+response channel is ready. The slot's credit returns to ``jl_req`` when the
+response is accepted.
+
+Probe-work credits
+~~~~~~~~~~~~~~~~~~
+
+A lookup reserves 16 (IPv4) or 48 (IPv6) credits at acceptance. ``jl_bf``
+returns ``reserved - popcount(mask)`` when it reads the lookup's mask and
+``popcount(mask) - popcount(positives)`` when it releases the lookup (all
+that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
+and the lookup's remaining positive lengths when it ends. The pool,
+``PROBE_POOL`` (default 512), bounds the probing queued ahead of any lookup,
+which keeps a lookup positive at every length under 1,024 cycles.
+
+Unit boundaries
+---------------
+
+Signals between units are named ``<from>_<to>_<name>`` and are registered
+at the sender unless noted. All are active high.
+
+jl_req to jl_rob
+   ``req_rob_alloc_valid`` with ``_slot``, ``_tag`` and ``_family`` in the
+   acceptance cycle. ``rob_req_free_valid`` pulses once per response
+   accepted on ``m_rsp``. Slots are allocated in order, so ``jl_req`` only
+   counts credits.
+
+jl_req to jl_idx
+   ``req_idx_rd_valid``, ``_family`` and ``_top16`` (address bits 31:16 for
+   IPv4, 127:112 for IPv6) in the cycle the index RAM is read. ``jl_idx``
+   presents ``idx_bf_*`` exactly ``JL_IDX_RD_LAT`` cycles later.
+   ``idx_req_hold_req`` is a level from ``jl_idx``: a walk has waited
+   ``JL_HOLD_WAIT`` (16) cycles for a free RAM cycle. ``jl_req`` then
+   refuses intake for one cycle, at most once in every ``csr_write_share``
+   cycles, which leaves a cycle with ``req_idx_rd_valid`` low.
+
+jl_req to jl_bf
+   ``req_bf_valid``, ``_slot``, ``_family``, ``_prefix`` (key form) and
+   ``_hash`` (48 x 53 bits, length ``17 + i`` at ``[i*53 +: 53]``; for IPv4
+   only ``i < 16`` are meaningful) arrive in the same cycle as
+   ``idx_bf_valid`` and the index result: ``_short_valid``, ``_short_len``,
+   ``_short_nh``, ``_mask`` (48 bits, upper 32 zero for IPv4) and
+   ``_uncorrectable``. ``bf_req_buf_free`` pulses when ``jl_bf`` takes a
+   lookup out of its input buffer; ``jl_req`` admits a lookup only when it
+   holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+
+Probe-work credit returns
+   ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
+   counts returned in this cycle.
+
+jl_bf to jl_prb
+   ``bf_prb_valid`` with ``_slot``, ``_family``, ``_prefix``, ``_pos`` (bit
+   ``i`` is length ``17 + i``, never zero), ``_short_valid``, ``_short_len``
+   and ``_short_nh``; at most one a cycle, never refused. ``jl_prb`` holds a
+   context per slot, so there is always room.
+
+Results into jl_rob
+   ``bf_rob_*``, ``prb_rob0_*`` and ``prb_rob1_*`` each carry ``valid``,
+   ``slot``, ``kind`` (``JL_KIND_MATCH``, ``_DEFAULT``, ``_ERROR``),
+   ``nh`` and ``len`` (7 bits). For DEFAULT and ERROR ``nh`` and ``len`` are
+   don't-care and ``jl_rob`` substitutes the default. The three ports never
+   name the same slot in one cycle and every slot is written exactly once
+   per allocation. ``rob_prb_head`` is the oldest allocated slot (the next
+   to release), used for age. ``rob_upd_pending`` has bit ``s`` set while
+   slot ``s`` is allocated and its result has not been written.
+
+Engine ports
+   Each engine port is a request level with stable fields, held until the
+   unit answers with a one-cycle ``done`` pulse (``idx_upd_op_done``,
+   ``bf_upd_wr_done``, ``prb_upd_done``, ``*_init_done``). ``done`` means
+   the RAM write has been performed, or for a read that the data is valid
+   in that cycle. The request drops in the cycle after ``done`` at the
+   earliest; a new request may start then.
+
+jl_upd to jl_idx
+   ``upd_idx_op_req`` with ``_code``: INIT writes every entry of both
+   families empty. SHORT_INS, SHORT_DEL and SHORT_MOD walk ``_count``
+   entries of family ``_family`` from ``_top16`` (count ``2^(16-L)``, first
+   entry aligned) with a conditional read-modify-write on the corrected
+   entry: SHORT_INS writes (valid, ``_len``, ``_nh``) where the short match
+   is invalid or shorter than ``_len``; SHORT_DEL writes (``_cover_valid``,
+   ``_cover_len``, ``_cover_nh``) where it is valid with length ``_len``;
+   SHORT_MOD writes ``_nh`` where it is valid with length ``_len``. MASK_SET
+   and MASK_CLR set or clear mask bit ``_mask_idx`` of entry ``_top16``.
+   Mask bits are never changed by a walk. An entry that reads with an
+   uncorrectable error is left as it is and logged. The walk uses every
+   cycle in which no lookup reads the RAM it needs. A read and the write of
+   the same entry are separate RAM cycles, and a held cycle writes one
+   entry and reads the next, which is in the other RAM.
+
+jl_upd to jl_bf
+   ``upd_bf_wr_req`` writes word ``_word`` of bank ``_bank`` with ``_data``
+   and its parity, in a cycle the bank does not read, or ahead of the queue
+   after 16 cycles of waiting. ``upd_bf_init_req`` writes every word of
+   every bank to 0. ``bf_upd_perr_*`` is a valid/ready queue of words that
+   read with bad parity; ``jl_bf`` drops a report when its queue of 4 is
+   full, and the engine rewrites each reported word from its counter beat
+   between commands.
+
+jl_upd to jl_prb
+   ``upd_prb_req`` with ``_write`` clear reads bucket ``_bucket`` of bank
+   ``_bank``. At ``done`` ``prb_upd_rdata`` holds the four corrected
+   entries (way ``w`` at ``[w*88 +: 88]``) and ``prb_upd_rerr`` flags the
+   ways with an uncorrectable error. With ``_write`` set it writes
+   ``_wdata`` with its check bits into way ``_way``. The engine uses a bank
+   in a cycle when no probe uses it, or ahead of the probes after 16 cycles
+   of waiting. ``upd_prb_init_req`` writes every entry empty.
+
+Error records and statistics
+   ``*_err_valid`` with a 64-bit ``*_err_rec`` (word 1 in bits 63:32, word 0
+   in 31:0, as in interface.rst) carries at most one record per unit per
+   cycle; ``*_err_drop`` pulses for a further error in the same cycle.
+   ``*_stat_*`` are per-cycle event counts that ``jl_csr`` accumulates.
+
+Update engine
+-------------
+
+``jl_upd`` executes commands in arrival order. For each command it settles
+the outcome from its reads before it writes anything: the bad-command
+checks, the two candidate buckets (exists, not found, ECC), the relocation
+search, and the counter beats it will change. It writes the counters it
+must write before any on-chip write for an insert, and after invalidating
+the entry for a long delete. Then it performs the on-chip writes in the
+order below, each acknowledged before the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - on-chip order
+   * - insert, long
+     - filter word; mask bit (always set, whatever the count); hash entry
+       (after relocations)
+   * - delete, long
+     - invalidate the hash entry; counter writes; mask bit cleared if the
+       count reached 0; filter word
+   * - insert, short
+     - hash entry (after relocations); index walk
+   * - delete, short
+     - covering route found by probing lengths L-1 down to 0; index walk;
+       invalidate the hash entry
+   * - modify
+     - hash entry rewritten in place; for a short route, index walk
+   * - clear entry
+     - the entry, if it reads uncorrectable
+
+A route counts as installed while its hash entry is valid, and it has its
+filter bits and mask bit throughout that time. A new filter word is
+computed from the 64 counters of its beat, a bit set when its counter is
+nonzero. The engine never reads filter words.
+
+Fence. Before a command's first on-chip write the engine waits until every
+lookup accepted before the previous command's last on-chip write has its
+result in ``jl_rob``. It keeps a snapshot of ``rob_upd_pending`` taken
+after that write and ANDs it with ``rob_upd_pending`` every cycle, so a
+slot that completes leaves the snapshot for good.
+
+Relocation. Insert reads both candidate buckets. A free way takes the
+entry. Otherwise the engine searches breadth first: from each full bucket
+it follows all four entries to their other buckets, up to ``KICK_LIMIT``
+moves deep (at most 3, 2 + 8 + 32 + 128 = 170 buckets), never visiting a
+bucket twice, and stops at the first bucket with a free way. The chain is
+then executed from the free end backwards: each entry is copied to its
+other bucket before its old way is overwritten, so a lookup, which reads
+both of a key's buckets in the same cycle, always finds it. An entry with an
+uncorrectable error is treated as occupied and never moved. If no free way
+is found nothing has been written and the status is TABLE_FULL.
+
+Counter memory. Single-beat reads and writes, one ID. A read that matches
+an outstanding write waits for its response. Each beat a command changes is
+read and written once, even when several of the route's six filter bits
+share a word.
+
+Resets and errors
+-----------------
+
+There is one clock and one active-low reset, asserted asynchronously and
+released through ``jl_rst_sync``. Reset clears all control state but not
+the RAMs. SECDED corrects single-bit errors on every read and flags double
+errors. A bad filter parity makes the query positive, is logged, and the
+word is rewritten from its counters between commands.

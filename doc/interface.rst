@@ -1,0 +1,767 @@
+Juneau-LPM interface specification
+==================================
+
+Juneau-LPM holds IPv4 routes of length 0 to 32 and IPv6 routes of length 0
+to 64 in any mix and answers one longest-prefix-match lookup per clock. This
+document gives everything that is visible at the block's ports and registers.
+A verifier can build the reference model and the testbench from it alone.
+
+The block has one clock (``clk``) and one active-low reset (``rst_n``).
+Every stream is AXI4-Stream with ``tvalid``/``tready`` and no other side
+band, and every bus follows AXI4 or AXI4-Lite. Numbers of bits count from 0
+at the least significant end.
+
+Routes and the lookup answer
+----------------------------
+
+A route is a family (0 for IPv4, 1 for IPv6), a length ``L`` and a prefix.
+Prefix bits are numbered from the most significant address bit. IPv4 uses
+the 32-bit address, IPv6 the upper 64 bits of the 128-bit address, so an
+IPv6 route longer than 64 cannot be expressed and the low 64 address bits of
+an IPv6 lookup never affect its answer.
+
+Internally and in commands a prefix is carried in *key form*: a 64-bit field
+whose bit 63 is the first prefix bit. An IPv4 prefix fills bits 63:32 and
+bits 31:0 are zero. An IPv6 prefix fills bits 63:0 with address bits
+127:64. Bits of the key-form field below the route's length must be zero.
+
+The answer to a lookup of address ``A`` in family ``F`` is the installed
+route of family ``F`` with the greatest length whose prefix equals the first
+``L`` bits of ``A``. A /0 route matches every address of its family. When no
+route matches, the answer is the family's default next hop from the
+registers (``DEFAULT_NH_V4`` or ``DEFAULT_NH_V6``). IPv4 and IPv6 routes
+never match each other's lookups, even when their bits are equal.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 600 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_lkp_tvalid``, ``s_lkp_tready``, ``s_lkp_tdata``
+     - in, out, in
+     - 1, 1, 160
+     - lookup requests
+   * - ``m_rsp_tvalid``, ``m_rsp_tready``, ``m_rsp_tdata``
+     - out, in, out
+     - 1, 1, 48
+     - lookup responses
+   * - ``s_cmd_tvalid``, ``s_cmd_tready``, ``s_cmd_tdata``
+     - in, out, in
+     - 1, 1, 128
+     - route commands
+   * - ``m_sts_tvalid``, ``m_sts_tready``, ``m_sts_tdata``
+     - out, in, out
+     - 1, 1, 32
+     - command status, one per command
+   * - ``s_axil_*``
+     - slave
+     - 12-bit address, 32-bit data
+     - registers (AXI4-Lite; ``awprot`` and ``arprot`` are ignored)
+   * - ``m_axi_*``
+     - master
+     - 32-bit address, 256-bit data, 4-bit ID
+     - counter memory (AXI4)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled error status bits
+
+Lookup request (``s_lkp_tdata``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 127:0
+     - address. IPv4 in bits 31:0 (bits 127:32 are ignored), IPv6 in
+       bits 127:0 (bits 63:0 are ignored)
+   * - 143:128
+     - tag, returned unchanged in the response
+   * - 144
+     - family, 0 for IPv4 and 1 for IPv6
+   * - 159:145
+     - reserved, ignored
+
+Lookup response (``m_rsp_tdata``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - value
+   * - 15:0
+     - tag
+     - the request's tag
+   * - 35:16
+     - next hop
+     - the matched route's next hop, or the family's default next hop
+   * - 42:36
+     - length
+     - the matched route's length (0 to 64); 0 when no route matched
+   * - 43
+     - match
+     - 1 when a route matched (a matching /0 route gives match 1, length 0)
+   * - 44
+     - default
+     - 1 when the next hop is the family default
+   * - 45
+     - error
+     - 1 when an uncorrectable memory error ended the lookup
+   * - 46
+     - family
+     - the request's family
+   * - 47
+     - reserved
+     - 0
+
+Exactly one of these three cases holds for every response:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - match
+     - default
+     - error
+     - next hop and length
+   * - a route matched
+     - 1
+     - 0
+     - 0
+     - the route's
+   * - no route matched
+     - 0
+     - 1
+     - 0
+     - family default, 0
+   * - uncorrectable error
+     - 0
+     - 1
+     - 1
+     - family default, 0
+
+An error response is given when the lookup met an uncorrectable error in its
+index entry, or when a hash-table probe that found no clean matching entry
+read an entry with an uncorrectable error. A lookup whose longest match was
+found by a probe that read cleanly, or whose answer came from a probe made
+before any erroneous read, is answered normally. An uncorrectable error
+never yields a wrong next hop without the error flag. The default next hop
+is the register value when the response is formed, which is never earlier
+than the lookup's acceptance.
+
+Every accepted request produces exactly one response, and responses leave
+in the order the requests were accepted. ``m_rsp_tdata`` is stable while
+``m_rsp_tvalid`` is high and ``m_rsp_tready`` is low.
+
+Route command (``s_cmd_tdata``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - opcode: 1 insert, 2 delete, 3 modify, 4 clear entry; any other value
+       is a bad command
+   * - 4
+     - family
+   * - 11:5
+     - length
+   * - 15:12
+     - reserved, ignored
+   * - 31:16
+     - command tag, returned in the status
+   * - 51:32
+     - next hop (insert and modify)
+   * - 63:52
+     - reserved, ignored
+   * - 127:64
+     - prefix in key form (insert, delete, modify)
+   * - 66:64, 80:67, 82:81
+     - for clear entry only: hash-table bank, bucket and way
+
+Command status (``m_sts_tdata``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - command tag
+   * - 19:16
+     - status code (table below)
+   * - 23:20
+     - opcode, as received
+   * - 29:24
+     - moves: entries relocated by an insert, otherwise 0
+   * - 31:30
+     - reserved, 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - OK
+     - the command took effect
+   * - 1
+     - EXISTS
+     - insert of a route that is already installed; nothing changed, the
+       installed next hop is kept
+   * - 2
+     - NOT_FOUND
+     - delete or modify of a route that is not installed, or clear entry of
+       an entry that reads without an uncorrectable error; nothing changed
+   * - 3
+     - TABLE_FULL
+     - insert that found no free way within ``KICK_LIMIT`` moves; nothing
+       changed
+   * - 4
+     - BAD_CMD
+     - malformed command; nothing changed
+   * - 5
+     - MEM_ERROR
+     - the counter memory answered SLVERR or DECERR (see below)
+   * - 6
+     - ECC_ERROR
+     - an uncorrectable error in a hash-table entry decided the outcome;
+       nothing changed
+
+A command is malformed when its opcode is not 1 to 4, its length exceeds 32
+(IPv4) or 64 (IPv6), or a key-form prefix bit at or below the length is set
+(for IPv4 this includes any of bits 31:0). Clear entry is malformed when a
+bucket bit above the configured bucket depth is set. Length and prefix are
+not checked for clear entry.
+
+Command semantics
+-----------------
+
+Commands execute one at a time in arrival order, and each command's effect
+is complete before the next starts. Exactly one status is returned per
+command, in command order. A route is identified by family, length and
+prefix. The next hop is its only data.
+
+Insert
+   EXISTS if the route is installed. ECC_ERROR if it is not found cleanly
+   and either of its two candidate hash-table buckets holds an entry with an
+   uncorrectable error. TABLE_FULL if no free way can be made within
+   ``KICK_LIMIT`` moves. Otherwise the route is installed and the status is
+   OK with the number of relocations. A relocation never makes an installed
+   route unreachable.
+
+Delete
+   NOT_FOUND if the route is not installed and neither candidate bucket
+   holds an uncorrectable entry, ECC_ERROR if it is not found cleanly and
+   one does. Otherwise the route is removed and the status is OK. An
+   uncorrectable entry beside a clean match does not stop delete or modify.
+
+Modify
+   The same checks as delete. Otherwise the route's next hop is replaced.
+
+Clear entry
+   If the hash-table entry at the given bank, bucket and way reads with an
+   uncorrectable error, it is made empty and the status is OK. Otherwise
+   NOT_FOUND. The route that the entry held, if any, is lost without its
+   filter counters or length count being reduced. Software reinserts it.
+   The surplus counts only cause extra filter positives.
+
+Counter memory errors
+   A command first reads the counter beats it will change. A read error
+   ends it with MEM_ERROR and nothing changed. An insert writes its counter
+   beats before any table change, so a write error ends it with MEM_ERROR,
+   the route not installed, and counts that may be too high. A delete of a
+   route longer than 16 removes the route from the table before it writes
+   its counters, so a write error ends it with MEM_ERROR and the route
+   removed, and counts that may be too high. In every case ``ERR_STATUS``
+   bit MEM_ERR is set and a record is logged. Counts that are too high never
+   cause a wrong answer.
+
+While lookups run
+~~~~~~~~~~~~~~~~~
+
+Every lookup returns the answer of the route table as it was either before
+or after each command that ran while the lookup was in flight, never a third
+value. The engine fences between commands so that a lookup overlaps at most
+one command. A relocation, an index rewrite or a filter change never
+exposes an intermediate state. The order of a lookup and a command that
+meet on one route, /16, filter word, bucket or index entry is free: the
+answer is the one before or the one after the command.
+
+Commands and lookups never change each other's order. Lookups leave in
+request order. Statuses leave in command order. A lookup accepted after a
+status left the block sees that command's effect. A lookup whose response
+left the block before a command was accepted does not.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Byte strobes are honoured.
+A write to a read-only register is ignored with OKAY. An access to an
+address not listed returns SLVERR, and a read of it returns 0. Reads and
+writes may arrive in any order relative to each other; the block handles one
+write and one read at a time, and ``awvalid`` and ``wvalid`` may come in
+either order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4A4C504D
+     - constant
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - constant
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - bit 0 LOOKUP_EN, bit 1 UPDATE_EN, bit 2 INIT (write 1 to start, reads
+       0), bit 3 INIT_SKIP_CNT (do not zero the counter memory)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - bit 0 INIT_BUSY, bit 1 INITIALISED, bit 2 ENGINE_BUSY (a command or
+       initialisation is running), bit 3 CNT_STALE (a counter memory error
+       has occurred since the last initialisation)
+   * - 0x010
+     - ERR_STATUS
+     - W1C
+     - 0
+     - sticky: bit 0 IDX_CORR, 1 IDX_UNCORR, 2 HT_CORR, 3 HT_UNCORR,
+       4 BF_PARITY, 5 MEM_ERR, 6 LOG_OVERFLOW, 7 CNT_SAT
+   * - 0x014
+     - ERR_IRQ_EN
+     - RW
+     - 0
+     - same bits; ``irq`` is the OR of ERR_STATUS AND ERR_IRQ_EN
+   * - 0x018
+     - DEFAULT_NH_V4
+     - RW
+     - 0
+     - bits 19:0
+   * - 0x01C
+     - DEFAULT_NH_V6
+     - RW
+     - 0
+     - bits 19:0
+   * - 0x020
+     - WRITE_SHARE
+     - RW
+     - 16
+     - bits 7:0; the engine holds lookup intake for at most one cycle in
+       every WRITE_SHARE cycles. Values below 2 act as 2
+   * - 0x024
+     - KICK_LIMIT
+     - RW
+     - 3
+     - bits 5:0; most relocations an insert may make. Values above 3 act
+       as 3
+   * - 0x028
+     - PROBE_POOL
+     - RW
+     - 512
+     - bits 10:0; probe-work credits. Values below 48 act as 48. Change it
+       only while LOOKUP_EN is 0 and no lookup is in flight
+   * - 0x02C
+     - FCNT_BASE
+     - RW
+     - 0x00000000
+     - byte address of the filter counters, bits 4:0 read 0
+   * - 0x030
+     - LCNT_BASE
+     - RW
+     - 0x00400000
+     - byte address of the length counts, bits 7:0 read 0
+   * - 0x040
+     - SEED_ROW
+     - RW
+     - 0
+     - bits 6:0, seed row 0 to 71 for the window
+   * - 0x044
+     - SEED_DATA0
+     - RW
+     - 0
+     - write: stage bits 31:0; read: bits 31:0 of the selected row
+   * - 0x048
+     - SEED_DATA1
+     - RW
+     - 0
+     - write: stage bits 63:32; read: bits 63:32 of the row
+   * - 0x04C
+     - SEED_DATA2
+     - RW
+     - 0
+     - write: bits 86:64 and commit the three staged words to the row;
+       read: bits 86:64 of the row
+   * - 0x060
+     - LOG_COUNT
+     - RO
+     - 0
+     - records in the error log (0 to 16)
+   * - 0x064
+     - LOG_OVERFLOW
+     - RW
+     - 0
+     - records lost because the log was full; any write clears it
+   * - 0x068
+     - LOG_WORD0
+     - RO
+     - 0
+     - word 0 of the oldest record, 0 when the log is empty
+   * - 0x06C
+     - LOG_WORD1
+     - RO
+     - 0
+     - word 1 of the oldest record; a read pops the record
+   * - 0x080
+     - STAT_CTRL
+     - WO
+     - 0
+     - write bit 0 as 1 to clear every statistics counter
+   * - 0x100 to 0x18C
+     - statistics
+     - RO
+     - 0
+     - 32-bit counters that wrap (table below)
+
+A commit to SEED_DATA2 is refused with SLVERR, and the seeds are unchanged,
+unless LOOKUP_EN and UPDATE_EN are both 0 and ENGINE_BUSY is 0. The reset
+value of the seed matrix is a fixed table, readable through the window.
+Changing a seed makes the table contents undefined until the next
+initialisation.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - counts
+   * - 0x100
+     - lookups accepted
+   * - 0x104
+     - responses sent
+   * - 0x108
+     - responses matched by a route of length 16 or less
+   * - 0x10C
+     - responses matched by a route longer than 16
+   * - 0x110
+     - responses with the default next hop and no error
+   * - 0x114
+     - responses with the error flag
+   * - 0x118
+     - filter queries
+   * - 0x11C
+     - filter queries that were positive
+   * - 0x120
+     - hash-table probes by lookups
+   * - 0x124
+     - probes that found no match
+   * - 0x128
+     - cycles in which intake was held for the engine
+   * - 0x12C
+     - cycles with a request waiting and no free reorder slot
+   * - 0x130
+     - cycles with a request waiting and too few probe-work credits
+   * - 0x134
+     - cycles with a request waiting and the filter input buffer full
+   * - 0x138
+     - insert commands
+   * - 0x13C
+     - delete commands
+   * - 0x140
+     - modify commands
+   * - 0x144
+     - other commands (clear entry and bad opcodes)
+   * - 0x148 to 0x160
+     - statuses OK, EXISTS, NOT_FOUND, TABLE_FULL, BAD_CMD, MEM_ERROR,
+       ECC_ERROR, one counter each in that order
+   * - 0x164
+     - relocations made by inserts
+   * - 0x168
+     - longest relocation chain of one insert (maximum, not a sum)
+   * - 0x16C
+     - counter increments that saturated a counter at 15
+   * - 0x170
+     - corrected index errors
+   * - 0x174
+     - uncorrectable index errors
+   * - 0x178
+     - corrected hash-table errors
+   * - 0x17C
+     - uncorrectable hash-table errors
+   * - 0x180
+     - filter parity errors
+   * - 0x184
+     - counter memory error responses
+   * - 0x188
+     - lookups answered without a probe (no positive filter length)
+   * - 0x18C
+     - errors detected in the same cycle as another error of the same unit
+       and therefore not logged
+
+Error log
+~~~~~~~~~
+
+The error log is a 16-record FIFO. A record that arrives when it is full is
+dropped, LOG_OVERFLOW counts it and ERR_STATUS bit LOG_OVERFLOW is set.
+Reading LOG_WORD1 pops the oldest record. Each record is two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word, bits
+     - field
+   * - 0, 7:0
+     - ECC: bit 7 overall parity mismatch, bits 6:0 syndrome. Counter
+       memory: the AXI response code in bits 1:0. Parity: 0
+   * - 0, 19:16
+     - memory: 0 index IPv4, 1 index IPv6, 2 filter, 3 hash table,
+       4 counter memory
+   * - 0, 23:20
+     - kind: 1 corrected, 2 uncorrectable, 3 parity, 4 AXI read error,
+       5 AXI write error
+   * - 0, 27:24
+     - agent: 0 lookup, 1 engine
+   * - 1, 31:0
+     - location. Index: the /16 in bits 15:0. Filter: bank in 4:0, word in
+       16:5. Hash table: bank in 2:0, bucket in 16:3, way in 18:17.
+       Counter memory: the byte address
+
+Other bits of word 0 are 0. Every detected error sets its ERR_STATUS bit
+and updates its statistics counter, whether logged or not.
+
+Initialisation, enables and reset
+---------------------------------
+
+After reset the RAM contents are undefined, STATUS.INITIALISED is 0 and
+both ``s_lkp_tready`` and ``s_cmd_tready`` stay low. Software writes any
+seeds, sets FCNT_BASE and LCNT_BASE, and writes CTRL.INIT. Initialisation
+waits for the current command to finish, holds lookup intake and waits for
+every accepted lookup to complete, then writes every index entry, filter
+word and hash-table entry to its empty value and, unless INIT_SKIP_CNT is
+set, zeroes both counter regions with write bursts. STATUS.INIT_BUSY is set
+throughout and INITIALISED is set at the end. The route table is then
+empty.
+
+``s_lkp_tready`` can be high only while LOOKUP_EN and INITIALISED are set
+and INIT_BUSY is clear. Clearing LOOKUP_EN stops intake within one cycle.
+Lookups in flight complete normally. ``s_cmd_tready`` can be high only while
+UPDATE_EN and INITIALISED are set and INIT_BUSY is clear. Clearing
+UPDATE_EN lets the running command finish and return its status.
+
+The block has one clock domain. Asserting ``rst_n`` resets all control
+state at once, without waiting for a clock. Every ``tready``, ``awready``,
+``wready``, ``arready`` and every ``valid`` output goes low, and every
+transfer in flight is lost: lookups without a response, a command without a
+status, AXI4 transactions to the counter memory and an AXI4-Lite access. The
+counter memory's interconnect must be reset with the block. The release of
+``rst_n`` is synchronized with two flops, so the AXI4-Lite port accepts its
+first transfer on the third rising edge after ``rst_n`` rises at the
+earliest. An AXI4-Lite access presented in the first cycle after reset is
+held, then accepted and completed normally. Lookup and command transfers
+presented then are not accepted until the table is initialised and enabled.
+Registers, statistics and the seed matrix return to their reset values. The
+RAMs keep their contents, but the table is undefined until initialised.
+
+Counter memory
+--------------
+
+The engine owns two regions in external memory. Filter counters are one
+256-bit beat per filter word, at ``FCNT_BASE + 32 * (bank * WORDS + word)``
+where WORDS is 4,096 in the full configuration. Bits ``4j+3:4j`` of the beat
+are the counter of bit ``j`` of the filter word. Counters saturate at 15: an
+increment at 15 leaves 15 and is counted as a saturation (statistics 0x16C,
+ERR_STATUS bit CNT_SAT), and a decrement at 15 leaves 15. Length counts are
+32-bit counts of the routes installed per family, /16 and length 17 to 64,
+at ``LCNT_BASE + 4 * ((family * 65536 + top16) * 64 + (L - 17))``, 32 MiB in
+all. ``top16`` is bits 63:48 of the key-form prefix.
+
+The master uses ID 0, INCR bursts of 32-byte beats (``awsize`` and
+``arsize`` 5), single beats for counters and bursts of up to 128 beats that
+never cross 4 KiB for zeroing. A filter-counter write has every strobe set,
+a length-count write only the strobes of its 4 bytes. A read is never issued
+while a write to the same beat is waiting for its response. Each beat a
+command changes is read once and written once. The counter memory must
+accept at least one outstanding read and one outstanding write.
+
+Hashing and table formats
+-------------------------
+
+Tests need these formats to compute which routes collide, to load a table
+directly into the RAMs and to inject errors. They are not needed to use the
+block.
+
+Key and hash
+~~~~~~~~~~~~
+
+The hash key of a route or of a lookup at a candidate length ``L`` is 72
+bits: bit 71 the family, bits 70:64 the length, bits 63:0 the key-form
+prefix with every bit below the length cleared. The hash is H3 over the seed
+matrix: hash bit ``j`` is the XOR over every set key bit ``i`` of bit ``j``
+of seed row ``i``. The 87 hash bits are used as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - use
+   * - 4:0
+     - filter bank
+   * - 16:5
+     - filter word (the low BF_WORD_AW bits are used)
+   * - 52:17
+     - six 6-bit bit positions in the word, bits 22:17 first; repeats are
+       allowed
+   * - 55:53
+     - hash-table bank A
+   * - 69:56
+     - bucket in bank A (low HT_BUCKET_AW bits)
+   * - 72:70
+     - bank offset; 0 is read as 1. Bank B is bank A XOR the offset
+   * - 86:73
+     - bucket in bank B (low HT_BUCKET_AW bits)
+
+Where things are stored
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every route is stored once in the hash table, in one of the four ways of
+bucket A in bank A or of bucket B in bank B. A route of length 16 or less
+is also expanded into the index. A route longer than 16 also sets the six
+bits of its filter word and the mask bit of its length in the index entry
+of its /16.
+
+Both RAM kinds carry check bits. SECDED is an extended Hamming code. For
+``K`` data bits, ``r`` is the smallest number with ``2^r >= K + r + 1``.
+Codeword positions 1 to ``K + r`` hold check bit ``c_j`` at position
+``2^j`` and the data bits, in increasing data bit order, at the other
+positions. ``c_j`` is the XOR of the data bits whose position has bit ``j``
+set. The stored check field is ``{p, c_(r-1), ..., c_0}``, where ``p`` is
+the XOR of every data bit and every ``c_j``. The RAM word is
+``{check, data}``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM word
+     - data bits
+     - check bits
+     - data layout
+   * - hash-table entry
+     - 88
+     - 8
+     - bit 0 valid, bit 1 family, bits 66:2 marker, bits 86:67 next hop,
+       bit 87 spare (0)
+   * - index entry, IPv4
+     - 42
+     - 7
+     - bit 0 short valid, bits 5:1 short length, bits 25:6 short next hop,
+       bits 41:26 mask (bit ``i`` for length ``17 + i``)
+   * - index entry, IPv6
+     - 74
+     - 8
+     - as IPv4 with the mask in bits 73:26
+   * - filter word
+     - 64
+     - 1
+     - bit 64 is the even parity bit, the XOR of bits 63:0
+
+The marker encodes prefix and length in 65 bits: bit ``64 - i`` is prefix
+bit ``i`` for ``i < L``, bit ``64 - L`` is 1 and the bits below are 0. An
+empty hash-table entry has every data bit 0. An empty index entry has every
+data bit 0. An empty filter word is 0 with parity 0.
+
+An index entry holds the best route of length 16 or less covering its /16
+(short valid, length and next hop) and the mask of lengths above 16 present
+under the /16. A mask bit is set whenever the length count of that family,
+/16 and length is nonzero. After a counter memory error it may also be set
+with a count of 0.
+
+Testbench access to the RAMs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In simulation every RAM is the array ``mem`` of a ``jl_ram_sp`` instance,
+indexed by RAM address, holding the RAM word above. Relative to ``jl_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - instance
+     - address
+   * - index, family ``f``, even or odd /16 ``h``
+     - ``u_idx.u_ram_v4_0``, ``u_idx.u_ram_v4_1``, ``u_idx.u_ram_v6_0``,
+       ``u_idx.u_ram_v6_1`` (last digit ``h``)
+     - ``top16 >> 1``
+   * - filter bank ``b``
+     - ``u_bf.g_bank[b].u_ram``
+     - word
+   * - hash table bank ``b``, way ``w``
+     - ``u_prb.g_bank[b].g_way[w].u_ram``
+     - bucket
+
+Sizes and parameters
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``IDX_AW``
+     - 16
+     - index entries per family are ``2^IDX_AW``. Only 16 gives the
+       behaviour above; smaller values are for layout trials
+   * - ``BF_WORD_AW``
+     - 12
+     - filter words per bank are ``2^BF_WORD_AW``
+   * - ``HT_BUCKET_AW``
+     - 14
+     - buckets per hash-table bank are ``2^HT_BUCKET_AW``
+
+The hash table holds ``8 * 4 * 2^HT_BUCKET_AW`` entries, 524,288 by
+default. Inserts are expected to succeed up to 90% of that.
+
+Performance
+-----------
+
+With lookups enabled, intake accepts one request per cycle in the steady
+state. It stalls only when all 128 reorder slots are in use, when the
+probe-work credits run short, when the filter stage's input buffer is full,
+or for a cycle that the engine holds, at most one in every WRITE_SHARE
+cycles. A lookup that reaches the hash table completes within 1,024 cycles
+of its acceptance when the response channel is ready.

@@ -1,0 +1,59 @@
+// Synchronous FIFO with valid/ready on both sides
+module jl_fifo #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4,
+    parameter AW = 2
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             in_valid,
+    output wire             in_ready,
+    input  wire [WIDTH-1:0] in_data,
+    output wire             out_valid,
+    input  wire             out_ready,
+    output wire [WIDTH-1:0] out_data,
+    output wire [   AW:0]   count
+);
+
+  reg [WIDTH-1:0] store_q[0:DEPTH-1];
+  reg [   AW-1:0] wr_ptr_q;
+  reg [   AW-1:0] rd_ptr_q;
+  reg [     AW:0] count_q;
+
+  wire push = in_valid && in_ready;
+  wire pop = out_valid && out_ready;
+
+  assign in_ready  = (count_q != DEPTH[AW:0]);
+  assign out_valid = (count_q != {(AW + 1) {1'b0}});
+  assign out_data  = store_q[rd_ptr_q];
+  assign count     = count_q;
+
+  // pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= {AW{1'b0}};
+      rd_ptr_q <= {AW{1'b0}};
+      count_q  <= {(AW + 1) {1'b0}};
+    end else begin
+      if (push) begin
+        wr_ptr_q <= (wr_ptr_q == DEPTH[AW-1:0] - 1'b1) ? {AW{1'b0}} : wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= (rd_ptr_q == DEPTH[AW-1:0] - 1'b1) ? {AW{1'b0}} : rd_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // storage
+  always @(posedge clk) begin
+    if (push) begin
+      store_q[wr_ptr_q] <= in_data;
+    end
+  end
+
+endmodule

@@ -1,0 +1,76 @@
+// Tiling of one single-port array over fakeram7_2048x39 macros (depth of
+// 2,048 or more) or fakeram7_256x32 macros (smaller depths)
+module jl_ram_tiles #(
+    parameter DEPTH = 2048,
+    parameter WIDTH = 39,
+    parameter AW = 11
+) (
+    input  wire             clk,
+    input  wire             en,
+    input  wire             we,
+    input  wire [   AW-1:0] addr,
+    input  wire [WIDTH-1:0] wdata,
+    output wire [WIDTH-1:0] rdata
+);
+
+  localparam TILE_DEPTH = (DEPTH >= 2048) ? 2048 : 256;
+  localparam TILE_AW = (DEPTH >= 2048) ? 11 : 8;
+  localparam TILE_W = (DEPTH >= 2048) ? 39 : 32;
+  localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam COLS = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam ROW_AW = (AW > TILE_AW) ? AW - TILE_AW : 1;
+  localparam PAD_W = COLS * TILE_W;
+
+  wire [ PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+  wire [  TILE_AW-1:0] tile_addr = addr[TILE_AW-1:0];
+  wire [   ROW_AW-1:0] row_sel;
+  reg  [   ROW_AW-1:0] row_sel_q;
+  wire [ PAD_W*ROWS-1:0] row_rdata;
+
+  generate
+    if (AW > TILE_AW) begin : g_rows
+      assign row_sel = addr[AW-1:TILE_AW];
+    end else begin : g_one_row
+      assign row_sel = {ROW_AW{1'b0}};
+    end
+  endgenerate
+
+  // output row select follows the read by one cycle
+  always @(posedge clk) begin
+    if (en && !we) begin
+      row_sel_q <= row_sel;
+    end
+  end
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      wire row_ce = en && (row_sel == row);
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        if (TILE_DEPTH == 2048) begin : g_big
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
+              .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
+          );
+        end else begin : g_small
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
+              .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
+          );
+        end
+      end
+    end
+  endgenerate
+
+  assign rdata = row_rdata[row_sel_q*PAD_W+:WIDTH];
+
+endmodule
