@@ -113,8 +113,8 @@ Signals between units are named ``<from>_<to>_<name>`` and are registered
 at the sender unless noted. All are active high.
 
 jl_req to jl_rob
-   ``req_rob_alloc_valid`` with ``_slot``, ``_tag`` and ``_family`` in the
-   acceptance cycle. ``rob_req_free_valid`` pulses once per response
+   ``req_rob_alloc_valid`` with ``_slot``, ``_tag`` and ``_family``,
+   registered, in the cycle after acceptance. ``rob_req_free_valid`` pulses once per response
    accepted on ``m_rsp``. Slots are allocated in order, so ``jl_req`` only
    counts credits.
 

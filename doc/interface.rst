@@ -603,12 +603,15 @@ Counter memory
 The engine owns two regions in external memory. Filter counters are one
 256-bit beat per filter word, at ``FCNT_BASE + 32 * (bank * WORDS + word)``
 where WORDS is 4,096 in the full configuration. Bits ``4j+3:4j`` of the beat
-are the counter of bit ``j`` of the filter word. Counters saturate at 15: an
+are the counter of bit ``j`` of the filter word. A route adds one to the
+counter of each distinct bit position among its six, so a repeated position
+counts once. Counters saturate at 15: an
 increment at 15 leaves 15 and is counted as a saturation (statistics 0x16C,
 ERR_STATUS bit CNT_SAT), and a decrement at 15 leaves 15. Length counts are
 32-bit counts of the routes installed per family, /16 and length 17 to 64,
 at ``LCNT_BASE + 4 * ((family * 65536 + top16) * 64 + (L - 17))``, 32 MiB in
-all. ``top16`` is bits 63:48 of the key-form prefix.
+all. ``top16`` is bits 63:48 of the key-form prefix. A decrement at 0
+leaves 0.
 
 The master uses ID 0, INCR bursts of 32-byte beats (``awsize`` and
 ``arsize`` 5), single beats for counters and bursts of up to 128 beats that

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. A second reading of the plan
+added cases D1 to D4. Each row gives the failing case, its severity, the fix
+that is now in design.rst and interface.rst, and the test or run that covers
+it. Test names refer to dv/tests/testlist*.txt and dv/unit/. A cover marked
+"not run yet" names a check that exists only in the plan so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - The table holds 10.1.0.0/20 and other /24s under 10.1/16. Insert
+       10.1.2.0/24, then delete the /20. A lookup of 10.1.2.3 tests /24
+       before the insert's filter write and probes /20 after the delete, so
+       it answers the short match, which no table state ever gave.
+     - high
+     - The engine fences between commands. Before a command's first on-chip
+       write it waits until every lookup accepted before the previous
+       command's last on-chip write has its result in the reorder buffer.
+     - t_cross_cmd
+   * - R2
+     - IPv4-only traffic at one lookup a cycle during a /0 walk. A
+       single-port index RAM needs a read and a write cycle per entry, so
+       intake loses 2 in 16 (0.875).
+     - high
+     - Each family's index is two RAMs (even and odd /16). A walk uses every
+       cycle in which no lookup reads its RAM, and a held cycle writes one
+       entry and reads the next, which is in the other RAM.
+     - t_zero_route, t_perf_update, dv/unit/idx
+   * - R3
+     - 128 IPv6 lookups positive at all 48 lengths arrive back to back.
+       6,144 probes at two a cycle or fewer finish after about 3,000 cycles
+       and the 1,024-cycle bound fails.
+     - high
+     - Probe-work credits. A lookup reserves 16 or 48 at acceptance and
+       returns them as its mask, its positives and its probes become known.
+       Intake waits for credits.
+     - t_eq4_bound, the bound assertion in jl_top_chk
+   * - R4
+     - 524,288 entries is exactly 512K, and a two-choice four-way table
+       cannot fill past about 97%, so loading 512K routes ends in TABLE_FULL
+       statuses.
+     - high
+     - No change to the geometry. The specification states the capacity as
+       524,288 entries with inserts expected to succeed to 90% load, and the
+       README gives the measured load at the first failure.
+     - t_insert_fail
+   * - R5
+     - The first /24 under a /16 is inserted. The filter counter write
+       succeeds, the filter word and hash entry are written, then the
+       length-count write returns SLVERR and the mask bit is never set. The
+       route is unreachable.
+     - high
+     - Every counter write of an insert is acknowledged before the first
+       on-chip write, so an error leaves the table unchanged. See also D1.
+     - t_cnt_error
+   * - R6
+     - A soft error clears one of a /24's six bits in its filter word. Every
+       lookup under it tests negative and returns the covering route with no
+       flag.
+     - high
+     - Filter words carry even parity. Bad parity makes the query positive,
+       is logged, and the engine rewrites the word from its counters between
+       commands.
+     - t_parity
+   * - R7
+     - First /24 under a /16. With the hash entry written before the mask
+       bit, an installed route lacks its mask bit for a few cycles.
+     - medium
+     - Insert writes the filter word, the mask bit, then the hash entry.
+       Delete invalidates the entry first.
+     - t_invariants, dv/unit/upd
+   * - R8
+     - The 1.02 probe target allows about 4.9 candidate lengths longer than
+       the match at a false-positive rate of 0.0041. A uniform IPv6 length
+       histogram gives about 7.4.
+     - medium
+     - The verification plan names the length histogram used for the
+       targets, and the measured mean candidate count is printed beside the
+       equation (3) prediction. Routes of 16 bits or less take no filter
+       bits.
+     - t_perf_lookup
+   * - R9
+     - Picking the two oldest ready lookups of 128 in one cycle, and issuing
+       two of 96 window queries per filter bank in one cycle, each take
+       about 2.5 ns against 1.667 ns.
+     - medium
+     - The probe lanes split by slot parity with a two-level registered age
+       pick. The filter expander takes same-bank ranks computed in earlier
+       stages.
+     - make synth (not run yet)
+   * - D1
+     - A counter write error on an insert leaves the length count at 1. The
+       retried insert takes it to 2, so with the mask bit written only on a
+       0 to 1 change the route is installed without its mask bit. A delete
+       whose length-count write fails after its filter counters reached 0
+       leaves an installed route whose filter word is later rebuilt without
+       its bits.
+     - high
+     - The mask bit is set on every long insert, whatever the count. A long
+       delete invalidates the hash entry before writing its counters, and
+       skips the mask clear and filter rewrite if a counter write fails, so
+       a failure can only leave counts too high.
+     - t_cnt_error
+   * - D2
+     - A single kick path of 32 moves meets a full bucket at each step with
+       probability about 0.85 near 90% load, so the first insert failure is
+       expected near 85% load.
+     - high
+     - The engine searches breadth first from both candidate buckets, up to
+       three moves deep (170 buckets), and executes the chain found from its
+       free end backwards. KICK_LIMIT now bounds the depth (default and
+       maximum 3).
+     - t_insert_fail, t_kick_bound
+   * - D3
+     - A burst of lookups to one address whose /16 has lengths sharing a
+       filter bank needs two reads of that bank per lookup, so intake falls
+       to half rate.
+     - medium
+     - One bank read answers every query waiting in that bank's queue for
+       the same word.
+     - dv/unit/bf (identical-lookup throughput)
+   * - D4
+     - A double-bit error in one way of a bucket makes every command that
+       reads the bucket abort with ECC_ERROR, so healthy routes in it can
+       never be deleted or modified, and nothing clears the bad entry.
+     - high
+     - Delete and modify act on a clean match beside a bad entry. A clear
+       entry command empties an entry that reads uncorrectable. Rebuilding
+       an uncorrectable index entry is not built (see the README's known
+       issues).
+     - t_ecc_double
