@@ -412,17 +412,17 @@ either order.
    * - 0x044
      - SEED_DATA0
      - RW
-     - 0
+     - row 0
      - write: stage bits 31:0; read: bits 31:0 of the selected row
    * - 0x048
      - SEED_DATA1
      - RW
-     - 0
+     - row 0
      - write: stage bits 63:32; read: bits 63:32 of the row
    * - 0x04C
      - SEED_DATA2
      - RW
-     - 0
+     - row 0
      - write: bits 86:64 and commit the three staged words to the row;
        read: bits 86:64 of the row
    * - 0x060
@@ -434,7 +434,8 @@ either order.
      - LOG_OVERFLOW
      - RW
      - 0
-     - records lost because the log was full; any write clears it
+     - records lost because the log was full, saturating at 0xFFFFFFFF;
+       any write clears it
    * - 0x068
      - LOG_WORD0
      - RO
@@ -459,6 +460,8 @@ either order.
 A commit to SEED_DATA2 is refused with SLVERR, and the seeds are unchanged,
 unless LOOKUP_EN and UPDATE_EN are both 0 and ENGINE_BUSY is 0. The reset
 value of the seed matrix is a fixed table, readable through the window.
+SEED_ROW values 72 to 127 select no row: the data registers read 0 and a
+commit is ignored with OKAY.
 Changing a seed makes the table contents undefined until the next
 initialisation.
 

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/jl_csr_log.v
+rtl/jl_csr_stats.v
+rtl/jl_csr.v
+rtl/sva/jl_csr_chk.sv
+dv/unit/csr/jl_regs_dpi.c
+dv/unit/csr/tb_csr.sv

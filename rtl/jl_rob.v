@@ -1,0 +1,237 @@
+// Reorder buffer. Each of the 128 slots holds the tag and family written at
+// allocation and the result written by any of the three result ports. The
+// head slot is tracked in binary and one-hot form, so the ready check and the
+// response mux are AND-OR trees rather than binary mux trees. A filled head
+// slot is formed into the response and handed to a skid buffer whose
+// registered ready keeps m_rsp_tready out of the release path.
+module jl_rob (
+    input wire clk,
+    input wire rst_n,
+
+    // allocation from intake
+    input wire        req_rob_alloc_valid,
+    input wire [ 6:0] req_rob_alloc_slot,
+    input wire [15:0] req_rob_alloc_tag,
+    input wire        req_rob_alloc_family,
+
+    // bypass results
+    input wire        bf_rob_valid,
+    input wire [ 6:0] bf_rob_slot,
+    input wire [ 1:0] bf_rob_kind,
+    input wire [19:0] bf_rob_nh,
+    input wire [ 6:0] bf_rob_len,
+
+    // probe lane 0 results
+    input wire        prb_rob0_valid,
+    input wire [ 6:0] prb_rob0_slot,
+    input wire [ 1:0] prb_rob0_kind,
+    input wire [19:0] prb_rob0_nh,
+    input wire [ 6:0] prb_rob0_len,
+
+    // probe lane 1 results
+    input wire        prb_rob1_valid,
+    input wire [ 6:0] prb_rob1_slot,
+    input wire [ 1:0] prb_rob1_kind,
+    input wire [19:0] prb_rob1_nh,
+    input wire [ 6:0] prb_rob1_len,
+
+    input wire [19:0] csr_default_nh_v4,
+    input wire [19:0] csr_default_nh_v6,
+
+    // lookup responses
+    output wire        m_rsp_tvalid,
+    input  wire        m_rsp_tready,
+    output wire [47:0] m_rsp_tdata,
+
+    output reg          rob_req_free_valid,
+    output wire [  6:0] rob_prb_head,
+    output wire [127:0] rob_upd_pending,
+
+    // statistics
+    output reg       rob_stat_rsp,
+    output reg [1:0] rob_stat_kind,
+    output reg       rob_stat_long
+);
+
+  // shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "jl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  integer                 i;
+
+  // slot state
+  reg     [ JL_SLOTS-1:0] rob_alloc_q;
+  reg     [ JL_SLOTS-1:0] rob_pending_q;
+  reg     [ JL_TAG_W-1:0] rob_tag_q          [0:JL_SLOTS-1];
+  reg     [ JL_SLOTS-1:0] rob_family_q;
+  reg     [JL_KIND_W-1:0] rob_kind_q         [0:JL_SLOTS-1];
+  reg     [  JL_NH_W-1:0] rob_nh_q           [0:JL_SLOTS-1];
+  reg     [ JL_LEN_W-1:0] rob_len_q          [0:JL_SLOTS-1];
+
+  // head
+  reg     [JL_SLOT_W-1:0] rob_head_q;
+  reg     [ JL_SLOTS-1:0] rob_head_onehot_q;
+
+  // head read-out
+  wire                    rob_head_ready;
+  reg     [ JL_TAG_W-1:0] rob_head_tag;
+  reg                     rob_head_family;
+  reg     [JL_KIND_W-1:0] rob_head_kind;
+  reg     [  JL_NH_W-1:0] rob_head_nh;
+  reg     [ JL_LEN_W-1:0] rob_head_len;
+
+  // response formation
+  wire                    rob_rsp_match;
+  wire                    rob_rsp_error;
+  wire    [  JL_NH_W-1:0] rob_rsp_default_nh;
+  wire    [  JL_NH_W-1:0] rob_rsp_nh;
+  wire    [ JL_LEN_W-1:0] rob_rsp_len;
+  wire    [ JL_RSP_W-1:0] rob_rsp_data;
+  wire                    rob_skid_ready;
+  wire                    rob_take;
+
+  // result decode
+  reg     [ JL_SLOTS-1:0] rob_wr_bf;
+  reg     [ JL_SLOTS-1:0] rob_wr_prb0;
+  reg     [ JL_SLOTS-1:0] rob_wr_prb1;
+  wire    [ JL_SLOTS-1:0] rob_wr_any;
+  reg     [ JL_SLOTS-1:0] rob_alloc_dec;
+
+  // accepted response fields
+  wire                    rob_out_fire;
+  wire                    rob_out_match;
+  wire                    rob_out_error;
+  wire    [ JL_LEN_W-1:0] rob_out_len;
+
+  always @(*) begin
+    for (i = 0; i < JL_SLOTS; i = i + 1) begin
+      rob_alloc_dec[i] = req_rob_alloc_valid && (req_rob_alloc_slot == i[JL_SLOT_W-1:0]);
+      rob_wr_bf[i]     = bf_rob_valid && (bf_rob_slot == i[JL_SLOT_W-1:0]);
+      rob_wr_prb0[i]   = prb_rob0_valid && (prb_rob0_slot == i[JL_SLOT_W-1:0]);
+      rob_wr_prb1[i]   = prb_rob1_valid && (prb_rob1_slot == i[JL_SLOT_W-1:0]);
+    end
+  end
+
+  assign rob_wr_any = rob_wr_bf | rob_wr_prb0 | rob_wr_prb1;
+
+  // slot control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_alloc_q   <= {JL_SLOTS{1'b0}};
+      rob_pending_q <= {JL_SLOTS{1'b0}};
+    end else begin
+      rob_alloc_q   <= (rob_alloc_q | rob_alloc_dec) & ~(rob_head_onehot_q &{JL_SLOTS{rob_take}});
+      rob_pending_q <= (rob_pending_q | rob_alloc_dec) & ~rob_wr_any;
+    end
+  end
+
+  // slot data
+  always @(posedge clk) begin
+    for (i = 0; i < JL_SLOTS; i = i + 1) begin
+      if (rob_alloc_dec[i]) begin
+        rob_tag_q[i]    <= req_rob_alloc_tag;
+        rob_family_q[i] <= req_rob_alloc_family;
+      end
+      if (rob_wr_bf[i]) begin
+        rob_kind_q[i] <= bf_rob_kind;
+        rob_nh_q[i]   <= bf_rob_nh;
+        rob_len_q[i]  <= bf_rob_len;
+      end else if (rob_wr_prb0[i]) begin
+        rob_kind_q[i] <= prb_rob0_kind;
+        rob_nh_q[i]   <= prb_rob0_nh;
+        rob_len_q[i]  <= prb_rob0_len;
+      end else if (rob_wr_prb1[i]) begin
+        rob_kind_q[i] <= prb_rob1_kind;
+        rob_nh_q[i]   <= prb_rob1_nh;
+        rob_len_q[i]  <= prb_rob1_len;
+      end
+    end
+  end
+
+  // head pointer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_head_q        <= {JL_SLOT_W{1'b0}};
+      rob_head_onehot_q <= {{(JL_SLOTS - 1) {1'b0}}, 1'b1};
+    end else if (rob_take) begin
+      rob_head_q        <= rob_head_q + 1'b1;
+      rob_head_onehot_q <= {rob_head_onehot_q[JL_SLOTS-2:0], rob_head_onehot_q[JL_SLOTS-1]};
+    end
+  end
+
+  // head read-out
+  assign rob_head_ready = |(rob_head_onehot_q & rob_alloc_q & ~rob_pending_q);
+
+  always @(*) begin
+    rob_head_tag    = {JL_TAG_W{1'b0}};
+    rob_head_family = 1'b0;
+    rob_head_kind   = {JL_KIND_W{1'b0}};
+    rob_head_nh     = {JL_NH_W{1'b0}};
+    rob_head_len    = {JL_LEN_W{1'b0}};
+    for (i = 0; i < JL_SLOTS; i = i + 1) begin
+      rob_head_tag    = rob_head_tag | ({JL_TAG_W{rob_head_onehot_q[i]}} & rob_tag_q[i]);
+      rob_head_family = rob_head_family | (rob_head_onehot_q[i] & rob_family_q[i]);
+      rob_head_kind   = rob_head_kind | ({JL_KIND_W{rob_head_onehot_q[i]}} & rob_kind_q[i]);
+      rob_head_nh     = rob_head_nh | ({JL_NH_W{rob_head_onehot_q[i]}} & rob_nh_q[i]);
+      rob_head_len    = rob_head_len | ({JL_LEN_W{rob_head_onehot_q[i]}} & rob_len_q[i]);
+    end
+  end
+
+  // response formation
+  assign rob_rsp_match = (rob_head_kind == JL_KIND_MATCH);
+  assign rob_rsp_error = !rob_rsp_match && (rob_head_kind != JL_KIND_DEFAULT);
+  assign rob_rsp_default_nh = rob_head_family ? csr_default_nh_v6 : csr_default_nh_v4;
+  assign rob_rsp_nh = rob_rsp_match ? rob_head_nh : rob_rsp_default_nh;
+  assign rob_rsp_len = rob_rsp_match ? rob_head_len : {JL_LEN_W{1'b0}};
+
+  assign rob_rsp_data = {
+    1'b0,
+    rob_head_family,
+    rob_rsp_error,
+    !rob_rsp_match,
+    rob_rsp_match,
+    rob_rsp_len,
+    rob_rsp_nh,
+    rob_head_tag
+  };
+
+  assign rob_take = rob_head_ready && rob_skid_ready;
+
+  jl_skid #(
+      .WIDTH(JL_RSP_W)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rob_head_ready),
+      .s_ready(rob_skid_ready),
+      .s_data (rob_rsp_data),
+      .m_valid(m_rsp_tvalid),
+      .m_ready(m_rsp_tready),
+      .m_data (m_rsp_tdata)
+  );
+
+  assign rob_prb_head    = rob_head_q;
+  assign rob_upd_pending = rob_pending_q;
+
+  // credit return and statistics
+  assign rob_out_fire  = m_rsp_tvalid && m_rsp_tready;
+  assign rob_out_match = m_rsp_tdata[JL_RSP_MATCH_BIT];
+  assign rob_out_error = m_rsp_tdata[JL_RSP_ERROR_BIT];
+  assign rob_out_len   = m_rsp_tdata[JL_RSP_LEN_LSB+:JL_LEN_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_req_free_valid <= 1'b0;
+      rob_stat_rsp       <= 1'b0;
+      rob_stat_kind      <= JL_KIND_DEFAULT;
+      rob_stat_long      <= 1'b0;
+    end else begin
+      rob_req_free_valid <= rob_out_fire;
+      rob_stat_rsp <= rob_out_fire;
+      rob_stat_kind      <= rob_out_match ? JL_KIND_MATCH : rob_out_error ? JL_KIND_ERROR : JL_KIND_DEFAULT;
+      rob_stat_long <= rob_out_fire && (rob_out_len > JL_SHORT_MAX);
+    end
+  end
+
+endmodule

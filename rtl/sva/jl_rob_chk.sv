@@ -1,0 +1,144 @@
+// Assertions for the reorder buffer
+module jl_rob_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         req_rob_alloc_valid,
+    input wire [  6:0] req_rob_alloc_slot,
+    input wire         bf_rob_valid,
+    input wire [  6:0] bf_rob_slot,
+    input wire [  1:0] bf_rob_kind,
+    input wire         prb_rob0_valid,
+    input wire [  6:0] prb_rob0_slot,
+    input wire [  1:0] prb_rob0_kind,
+    input wire         prb_rob1_valid,
+    input wire [  6:0] prb_rob1_slot,
+    input wire [  1:0] prb_rob1_kind,
+    input wire         m_rsp_tvalid,
+    input wire         m_rsp_tready,
+    input wire [ 47:0] m_rsp_tdata,
+    input wire         rob_req_free_valid,
+    input wire [  6:0] rob_prb_head,
+    input wire [127:0] rob_upd_pending,
+    input wire         rob_stat_rsp,
+    input wire [127:0] rob_alloc_q,
+    input wire [127:0] rob_pending_q,
+    input wire [127:0] rob_head_onehot_q,
+    input wire         rob_take
+);
+
+  localparam [1:0] KIND_ERROR = 2'd2;
+
+  logic [6:0] alloc_next_q;
+  logic [8:0] rsp_owed_q;
+
+  // expected allocation order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_next_q <= '0;
+    end else if (req_rob_alloc_valid) begin
+      alloc_next_q <= req_rob_alloc_slot + 7'd1;
+    end
+  end
+
+  // accepted responses not yet returned as credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_owed_q <= '0;
+    end else begin
+      rsp_owed_q <= rsp_owed_q + 9'(m_rsp_tvalid && m_rsp_tready) - 9'(rob_req_free_valid);
+    end
+  end
+
+  // allocation
+  a_alloc_order :
+  assert property (@(posedge clk) disable iff (!rst_n) req_rob_alloc_valid |-> req_rob_alloc_slot == alloc_next_q);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) req_rob_alloc_valid |-> !rob_alloc_q[req_rob_alloc_slot]);
+
+  // results
+  a_bf_target :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob_valid |-> rob_pending_q[bf_rob_slot]);
+  a_prb0_target :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_rob0_valid |-> rob_pending_q[prb_rob0_slot]);
+  a_prb1_target :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_rob1_valid |-> rob_pending_q[prb_rob1_slot]);
+  a_bf_prb0_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_rob_valid && prb_rob0_valid |-> bf_rob_slot != prb_rob0_slot);
+  a_bf_prb1_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_rob_valid && prb_rob1_valid |-> bf_rob_slot != prb_rob1_slot);
+  a_prb_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prb_rob0_valid && prb_rob1_valid |-> prb_rob0_slot != prb_rob1_slot);
+  a_bf_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob_valid |-> bf_rob_kind <= KIND_ERROR);
+  a_prb0_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_rob0_valid |-> prb_rob0_kind <= KIND_ERROR);
+  a_prb1_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_rob1_valid |-> prb_rob1_kind <= KIND_ERROR);
+
+  // slot state
+  a_pending_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_pending_q & ~rob_alloc_q) == '0);
+  a_pending_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_upd_pending == rob_pending_q);
+  a_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_head_onehot_q == (128'd1 << rob_prb_head));
+
+  // release
+  a_release_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_take |-> rob_alloc_q[rob_prb_head] && !rob_pending_q[rob_prb_head]);
+
+  // response stream
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rsp_tvalid && !m_rsp_tready |=> m_rsp_tvalid && $stable(
+      m_rsp_tdata
+  ));
+  a_rsp_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_tvalid |-> !m_rsp_tdata[47]);
+  a_rsp_one_case :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rsp_tvalid |-> (m_rsp_tdata[45:43] == 3'b001) || (m_rsp_tdata[45:43] == 3'b010) ||
+      (m_rsp_tdata[45:43] == 3'b110));
+  a_rsp_default_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_tvalid && !m_rsp_tdata[43] |-> m_rsp_tdata[42:36] == '0);
+
+  // credits
+  a_free_per_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_req_free_valid |-> rsp_owed_q != '0);
+  a_free_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_tvalid && m_rsp_tready |=> rob_req_free_valid);
+  a_stat_per_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_stat_rsp == rob_req_free_valid);
+
+endmodule
+
+bind jl_rob jl_rob_chk u_rob_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .req_rob_alloc_valid(req_rob_alloc_valid),
+    .req_rob_alloc_slot (req_rob_alloc_slot),
+    .bf_rob_valid       (bf_rob_valid),
+    .bf_rob_slot        (bf_rob_slot),
+    .bf_rob_kind        (bf_rob_kind),
+    .prb_rob0_valid     (prb_rob0_valid),
+    .prb_rob0_slot      (prb_rob0_slot),
+    .prb_rob0_kind      (prb_rob0_kind),
+    .prb_rob1_valid     (prb_rob1_valid),
+    .prb_rob1_slot      (prb_rob1_slot),
+    .prb_rob1_kind      (prb_rob1_kind),
+    .m_rsp_tvalid       (m_rsp_tvalid),
+    .m_rsp_tready       (m_rsp_tready),
+    .m_rsp_tdata        (m_rsp_tdata),
+    .rob_req_free_valid (rob_req_free_valid),
+    .rob_prb_head       (rob_prb_head),
+    .rob_upd_pending    (rob_upd_pending),
+    .rob_stat_rsp       (rob_stat_rsp),
+    .rob_alloc_q        (rob_alloc_q),
+    .rob_pending_q      (rob_pending_q),
+    .rob_head_onehot_q  (rob_head_onehot_q),
+    .rob_take           (rob_take)
+);
