@@ -1,0 +1,356 @@
+// Checker of jl_prb, bound into every instance
+module jl_prb_chk #(
+    parameter int HT_BUCKET_AW = 14
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        bf_prb_valid,
+    input logic [ 6:0] bf_prb_slot,
+    input logic [47:0] bf_prb_pos,
+    input logic        prb_rob0_valid,
+    input logic [ 6:0] prb_rob0_slot,
+    input logic        prb_rob1_valid,
+    input logic [ 6:0] prb_rob1_slot,
+
+    input logic                    l0_req,
+    input logic                    l0_gnt,
+    input logic [             6:0] l0_slot,
+    input logic [             7:0] l0_banks,
+    input logic [             7:0] l0_banks_a,
+    input logic [HT_BUCKET_AW-1:0] l0_bucket_a,
+    input logic [HT_BUCKET_AW-1:0] l0_bucket_b,
+    input logic                    l1_req,
+    input logic                    l1_gnt,
+    input logic [             6:0] l1_slot,
+    input logic [             7:0] l1_banks,
+    input logic [             7:0] l1_banks_a,
+    input logic [HT_BUCKET_AW-1:0] l1_bucket_a,
+    input logic [HT_BUCKET_AW-1:0] l1_bucket_b,
+    input logic [             6:0] head,
+    input logic                    l0_older,
+    input logic [             7:0] prb_req_pcredit_ret,
+    input logic [             1:0] prb_stat_probes,
+    input logic [            47:0] end_rem0,
+    input logic [            47:0] end_rem1,
+
+    input logic [                7:0] bank_l0,
+    input logic [                7:0] bank_l1,
+    input logic [                7:0] bank_eng,
+    input logic                       init_busy,
+    input logic [               31:0] ram_en,
+    input logic [               31:0] ram_we,
+    input logic [32*HT_BUCKET_AW-1:0] ram_addr,
+
+    input logic                    upd_prb_req,
+    input logic                    upd_prb_write,
+    input logic [             2:0] upd_prb_bank,
+    input logic [HT_BUCKET_AW-1:0] upd_prb_bucket,
+    input logic [             1:0] upd_prb_way,
+    input logic [            87:0] upd_prb_wdata,
+    input logic                    upd_prb_init_req,
+    input logic                    prb_upd_done,
+    input logic                    prb_upd_init_done,
+    input logic                    eng_req,
+    input logic                    eng_gnt
+);
+
+  localparam int AW = HT_BUCKET_AW;
+  localparam int SLOTS = 128;
+  localparam int NLONG = 48;
+  localparam int HOLD_WAIT = 16;
+  localparam int SLOT_AGE_MAX = 4096;
+
+  // slot occupancy and credits per lookup
+  logic [SLOTS-1:0] busy_q;
+  int               owed_q                    [SLOTS];
+  int               paid_q                    [SLOTS];
+  int               wait_q;
+  int               age_q                     [SLOTS];
+
+  wire              issue0 = l0_req && l0_gnt;
+  wire              issue1 = l1_req && l1_gnt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      wait_q <= 0;
+      for (int i = 0; i < SLOTS; i++) begin
+        owed_q[i] <= 0;
+        paid_q[i] <= 0;
+        age_q[i]  <= 0;
+      end
+    end else begin
+      if (bf_prb_valid) begin
+        busy_q[bf_prb_slot] <= 1'b1;
+        owed_q[bf_prb_slot] <= $countones(bf_prb_pos);
+        paid_q[bf_prb_slot] <= 0;
+      end
+      if (issue0) paid_q[l0_slot] <= paid_q[l0_slot] + 1;
+      if (issue1) paid_q[l1_slot] <= paid_q[l1_slot] + 1;
+      if (prb_rob0_valid) busy_q[prb_rob0_slot] <= 1'b0;
+      if (prb_rob1_valid) busy_q[prb_rob1_slot] <= 1'b0;
+      wait_q <= (eng_req && !eng_gnt) ? wait_q + 1 : 0;
+      for (int i = 0; i < SLOTS; i++) age_q[i] <= busy_q[i] ? age_q[i] + 1 : 0;
+    end
+  end
+
+  // a lane's grant reads all four ways of both of its buckets
+  function automatic bit reads_buckets(logic [31:0] en, logic [31:0] we, logic [32*AW-1:0] addr,
+                                       logic [7:0] banks, logic [7:0] banks_a,
+                                       logic [AW-1:0] bucket_a, logic [AW-1:0] bucket_b);
+    bit ok = 1'b1;
+    for (int b = 0; b < 8; b++) begin
+      for (int w = 0; w < 4; w++) begin
+        if (banks[b]) begin
+          ok &= en[b*4+w] && !we[b*4+w] && (addr[(b*4+w)*AW+:AW] == (banks_a[b] ? bucket_a : bucket_b));
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // the two banks of a request, bank A among them
+  function automatic bit two_banks(logic [7:0] banks, logic [7:0] banks_a);
+    return $countones(banks) == 2 && $countones(banks_a) == 1 && (banks_a & ~banks) == '0;
+  endfunction
+
+  // slots
+  a_accept_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_prb_valid |-> !busy_q[bf_prb_slot])
+  else $error("slot %0d accepted while in use", bf_prb_slot);
+
+  a_accept_pos :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_prb_valid |-> (bf_prb_pos != '0))
+  else $error("lookup without positive length");
+
+  a_result0_once :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_rob0_valid |-> busy_q[prb_rob0_slot] && !prb_rob0_slot[0])
+  else $error("lane 0 result for slot %0d, not in use or odd", prb_rob0_slot);
+
+  a_result1_once :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_rob1_valid |-> busy_q[prb_rob1_slot] && prb_rob1_slot[0])
+  else $error("lane 1 result for slot %0d, not in use or even", prb_rob1_slot);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    a_slot_ends :
+    assert property (@(posedge clk) disable iff (!rst_n) age_q[s] < SLOT_AGE_MAX)
+    else $error("slot %0d without a result for %0d cycles", s, SLOT_AGE_MAX);
+  end
+
+  // probes
+  a_issue0_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) issue0 |-> busy_q[l0_slot] && !l0_slot[0])
+  else $error("lane 0 probe for slot %0d", l0_slot);
+
+  a_issue1_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) issue1 |-> busy_q[l1_slot] && l1_slot[0])
+  else $error("lane 1 probe for slot %0d", l1_slot);
+
+  a_lane0_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (bank_l0 == (issue0 ? l0_banks : 8'd0)) && (!l0_req || two_banks(
+      l0_banks, l0_banks_a
+  )))
+  else $error("lane 0 holds banks %b for one probe", bank_l0);
+
+  a_lane1_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (bank_l1 == (issue1 ? l1_banks : 8'd0)) && (!l1_req || two_banks(
+      l1_banks, l1_banks_a
+  )))
+  else $error("lane 1 holds banks %b for one probe", bank_l1);
+
+  // the registered age order of the two requests matches the head
+  function automatic bit older(logic [6:0] a, logic [6:0] b, logic [6:0] from);
+    return ((a >= from) == (b >= from)) ? (a < b) : (a >= from);
+  endfunction
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) l0_req && l1_req |-> l0_older == older(
+      l0_slot, l1_slot, head
+  ))
+  else $error("lane order %0b for slots %0d and %0d at head %0d", l0_older, l0_slot, l1_slot, head);
+
+  a_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (l0_gnt |-> l0_req) and (l1_gnt |-> l1_req) and (eng_gnt |-> eng_req))
+  else $error("grant without request");
+
+  a_lane0_read :
+  assert property (@(posedge clk) disable iff (!rst_n) issue0 |-> reads_buckets(
+      ram_en, ram_we, ram_addr, l0_banks, l0_banks_a, l0_bucket_a, l0_bucket_b
+  ))
+  else $error("lane 0 probe does not read both buckets in one cycle");
+
+  a_lane1_read :
+  assert property (@(posedge clk) disable iff (!rst_n) issue1 |-> reads_buckets(
+      ram_en, ram_we, ram_addr, l1_banks, l1_banks_a, l1_bucket_a, l1_bucket_b
+  ))
+  else $error("lane 1 probe does not read both buckets in one cycle");
+
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !issue0 && !issue1 && !eng_gnt)
+  else $error("access granted during initialisation");
+
+  for (genvar b = 0; b < 8; b++) begin : g_bank
+    a_bank_once :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {bank_l0[b], bank_l1[b], bank_eng[b], init_busy}
+    ))
+    else $error("bank %0d granted twice", b);
+  end
+
+  // credits: every positive length of a lookup is returned exactly once,
+  // as a probe or at its end
+  a_credit0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prb_rob0_valid |-> (paid_q[prb_rob0_slot] + $countones(
+      end_rem0
+  ) == owed_q[prb_rob0_slot]) && (owed_q[prb_rob0_slot] <= NLONG))
+  else
+    $error(
+        "slot %0d returned %0d + %0d credits for %0d lengths",
+        prb_rob0_slot,
+        paid_q[prb_rob0_slot],
+        $countones(
+            end_rem0
+        ),
+        owed_q[prb_rob0_slot]
+    );
+
+  a_credit1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prb_rob1_valid |-> (paid_q[prb_rob1_slot] + $countones(
+      end_rem1
+  ) == owed_q[prb_rob1_slot]) && (owed_q[prb_rob1_slot] <= NLONG))
+  else
+    $error(
+        "slot %0d returned %0d + %0d credits for %0d lengths",
+        prb_rob1_slot,
+        paid_q[prb_rob1_slot],
+        $countones(
+            end_rem1
+        ),
+        owed_q[prb_rob1_slot]
+    );
+
+  // the returns of a cycle reach the intake three cycles later, summed
+  wire [7:0] credit_events = 8'(issue0) + 8'(issue1) + 8'($countones(
+      end_rem0
+  )) + 8'($countones(
+      end_rem1
+  ));
+
+  a_credit_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) ##3 prb_req_pcredit_ret == $past(
+      credit_events, 3
+  ))
+  else $error("credit return %0d, events %0d", prb_req_pcredit_ret, $past(credit_events, 3));
+
+  a_probe_stat :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 prb_stat_probes == $past(
+      2'(issue0) + 2'(issue1)
+  ))
+  else $error("probe count %0d", prb_stat_probes);
+
+  a_probe_owed0 :
+  assert property (@(posedge clk) disable iff (!rst_n) issue0 |-> paid_q[l0_slot] < owed_q[l0_slot])
+  else $error("slot %0d probed more lengths than it has", l0_slot);
+
+  a_probe_owed1 :
+  assert property (@(posedge clk) disable iff (!rst_n) issue1 |-> paid_q[l1_slot] < owed_q[l1_slot])
+  else $error("slot %0d probed more lengths than it has", l1_slot);
+
+  a_end_rem0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prb_rob0_valid |-> end_rem0 == '0)
+  else $error("lane 0 remainder without a result");
+
+  a_end_rem1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prb_rob1_valid |-> end_rem1 == '0)
+  else $error("lane 1 remainder without a result");
+
+  // engine port
+  a_done_req :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_upd_done |-> upd_prb_req)
+  else $error("engine done without a request");
+
+  a_init_done_req :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_upd_init_done |-> upd_prb_init_req)
+  else $error("init done without a request");
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   upd_prb_req && !prb_upd_done |=> upd_prb_req && $stable(
+      upd_prb_write
+  ) && $stable(
+      upd_prb_bank
+  ) && $stable(
+      upd_prb_bucket
+  ) && $stable(
+      upd_prb_way
+  ) && $stable(
+      upd_prb_wdata
+  ))
+  else $error("engine request changed before done");
+
+  a_init_held :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_prb_init_req && !prb_upd_init_done |=> upd_prb_init_req)
+  else $error("init request dropped before done");
+
+  a_engine_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q < HOLD_WAIT)
+  else $error("engine waited %0d cycles for its bank", wait_q);
+
+endmodule
+
+bind jl_prb jl_prb_chk #(
+    .HT_BUCKET_AW(HT_BUCKET_AW)
+) u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .bf_prb_valid       (bf_prb_valid),
+    .bf_prb_slot        (bf_prb_slot),
+    .bf_prb_pos         (bf_prb_pos),
+    .prb_rob0_valid     (prb_rob0_valid),
+    .prb_rob0_slot      (prb_rob0_slot),
+    .prb_rob1_valid     (prb_rob1_valid),
+    .prb_rob1_slot      (prb_rob1_slot),
+    .l0_req             (prb_l0_req),
+    .l0_gnt             (prb_l0_gnt),
+    .l0_slot            (prb_l0_slot),
+    .l0_banks           (prb_l0_banks),
+    .l0_banks_a         (prb_l0_banks_a),
+    .l0_bucket_a        (prb_l0_bucket_a),
+    .l0_bucket_b        (prb_l0_bucket_b),
+    .l1_req             (prb_l1_req),
+    .l1_gnt             (prb_l1_gnt),
+    .l1_slot            (prb_l1_slot),
+    .l1_banks           (prb_l1_banks),
+    .l1_banks_a         (prb_l1_banks_a),
+    .l1_bucket_a        (prb_l1_bucket_a),
+    .l1_bucket_b        (prb_l1_bucket_b),
+    .head               (prb_head_q),
+    .l0_older           (u_arb.prb_l0_older_q),
+    .prb_req_pcredit_ret(prb_req_pcredit_ret),
+    .prb_stat_probes    (prb_stat_probes),
+    .end_rem0           (prb_l0_end_rem),
+    .end_rem1           (prb_l1_end_rem),
+    .bank_l0            (prb_bank_l0),
+    .bank_l1            (prb_bank_l1),
+    .bank_eng           (prb_bank_eng),
+    .init_busy          (prb_init_busy),
+    .ram_en             (prb_ram_en),
+    .ram_we             (prb_ram_we),
+    .ram_addr           (prb_ram_addr),
+    .upd_prb_req        (upd_prb_req),
+    .upd_prb_write      (upd_prb_write),
+    .upd_prb_bank       (upd_prb_bank),
+    .upd_prb_bucket     (upd_prb_bucket),
+    .upd_prb_way        (upd_prb_way),
+    .upd_prb_wdata      (upd_prb_wdata),
+    .upd_prb_init_req   (upd_prb_init_req),
+    .prb_upd_done       (prb_upd_done),
+    .prb_upd_init_done  (prb_upd_init_done),
+    .eng_req            (prb_eng_req),
+    .eng_gnt            (prb_eng_gnt)
+);
