@@ -5,7 +5,10 @@ module jl_rst_sync (
     output wire rst_sync_n
 );
 
+  // the last stage is the synchronized reset, so it is both data and reset
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
