@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/jl_fifo.v
+rtl/jl_ram_sp.v
+rtl/jl_ram_tiles.v
+rtl/jl_bf_rank.v
+rtl/jl_bf_buf.v
+rtl/jl_bf_issue.v
+rtl/jl_bf_queue.v
+rtl/jl_bf_reasm.v
+rtl/jl_bf.v
+rtl/sva/jl_bf_chk.sv
+dv/unit/bf/tb_bf.sv

@@ -1,0 +1,764 @@
+// Unit testbench of jl_bf against a behavioral filter model
+module tb;
+
+  localparam AW = 12;
+  localparam WORDS = 1 << AW;
+  localparam NB = 32;
+  localparam NL = 48;
+  localparam HW = 53;
+  localparam FE_DELAY = 3;
+  localparam BUF_CREDITS = 8;
+  localparam WATCHDOG = 4000;
+
+  localparam [1:0] KIND_DEFAULT = 2'd0;
+  localparam [1:0] KIND_MATCH = 2'd1;
+  localparam [1:0] KIND_ERROR = 2'd2;
+
+  typedef struct {
+    bit [6:0]       slot;
+    bit             family;
+    bit [63:0]      prefix;
+    bit [NL*HW-1:0] hash;
+    bit             short_valid;
+    bit [4:0]       short_len;
+    bit [19:0]      short_nh;
+    bit [NL-1:0]    mask;
+    bit             unc;
+  } lookup_t;
+
+  typedef struct {
+    lookup_t     lk;
+    bit          to_prb;
+    bit [NL-1:0] pos;
+    longint      arrive;
+    bit          has_query;
+    bit [NL-1:0] amb;
+  } expect_t;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic             req_bf_valid = 1'b0;
+  logic [      6:0] req_bf_slot = '0;
+  logic             req_bf_family = 1'b0;
+  logic [     63:0] req_bf_prefix = '0;
+  logic [NL*HW-1:0] req_bf_hash = '0;
+  logic             idx_bf_valid = 1'b0;
+  logic             idx_bf_short_valid = 1'b0;
+  logic [      4:0] idx_bf_short_len = '0;
+  logic [     19:0] idx_bf_short_nh = '0;
+  logic [     47:0] idx_bf_mask = '0;
+  logic             idx_bf_uncorrectable = 1'b0;
+  wire              bf_req_buf_free;
+  wire  [      6:0] bf_req_pcredit_ret;
+  wire              bf_prb_valid;
+  wire  [      6:0] bf_prb_slot;
+  wire              bf_prb_family;
+  wire  [     63:0] bf_prb_prefix;
+  wire  [     47:0] bf_prb_pos;
+  wire              bf_prb_short_valid;
+  wire  [      4:0] bf_prb_short_len;
+  wire  [     19:0] bf_prb_short_nh;
+  wire              bf_rob_valid;
+  wire  [      6:0] bf_rob_slot;
+  wire  [      1:0] bf_rob_kind;
+  wire  [     19:0] bf_rob_nh;
+  wire  [      6:0] bf_rob_len;
+  logic             upd_bf_init_req = 1'b0;
+  wire              bf_upd_init_done;
+  logic             upd_bf_wr_req = 1'b0;
+  logic [      4:0] upd_bf_wr_bank = '0;
+  logic [   AW-1:0] upd_bf_wr_word = '0;
+  logic [     63:0] upd_bf_wr_data = '0;
+  wire              bf_upd_wr_done;
+  wire              bf_upd_perr_valid;
+  logic             upd_bf_perr_ready = 1'b1;
+  wire  [      4:0] bf_upd_perr_bank;
+  wire  [   AW-1:0] bf_upd_perr_word;
+  wire              bf_err_valid;
+  wire  [     63:0] bf_err_rec;
+  wire  [      6:0] bf_stat_queries;
+  wire  [      6:0] bf_stat_positives;
+  wire              bf_stat_bypass;
+
+  jl_bf #(
+      .BF_WORD_AW(AW)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .req_bf_valid        (req_bf_valid),
+      .req_bf_slot         (req_bf_slot),
+      .req_bf_family       (req_bf_family),
+      .req_bf_prefix       (req_bf_prefix),
+      .req_bf_hash         (req_bf_hash),
+      .idx_bf_valid        (idx_bf_valid),
+      .idx_bf_short_valid  (idx_bf_short_valid),
+      .idx_bf_short_len    (idx_bf_short_len),
+      .idx_bf_short_nh     (idx_bf_short_nh),
+      .idx_bf_mask         (idx_bf_mask),
+      .idx_bf_uncorrectable(idx_bf_uncorrectable),
+      .bf_req_buf_free     (bf_req_buf_free),
+      .bf_req_pcredit_ret  (bf_req_pcredit_ret),
+      .bf_prb_valid        (bf_prb_valid),
+      .bf_prb_slot         (bf_prb_slot),
+      .bf_prb_family       (bf_prb_family),
+      .bf_prb_prefix       (bf_prb_prefix),
+      .bf_prb_pos          (bf_prb_pos),
+      .bf_prb_short_valid  (bf_prb_short_valid),
+      .bf_prb_short_len    (bf_prb_short_len),
+      .bf_prb_short_nh     (bf_prb_short_nh),
+      .bf_rob_valid        (bf_rob_valid),
+      .bf_rob_slot         (bf_rob_slot),
+      .bf_rob_kind         (bf_rob_kind),
+      .bf_rob_nh           (bf_rob_nh),
+      .bf_rob_len          (bf_rob_len),
+      .upd_bf_init_req     (upd_bf_init_req),
+      .bf_upd_init_done    (bf_upd_init_done),
+      .upd_bf_wr_req       (upd_bf_wr_req),
+      .upd_bf_wr_bank      (upd_bf_wr_bank),
+      .upd_bf_wr_word      (upd_bf_wr_word),
+      .upd_bf_wr_data      (upd_bf_wr_data),
+      .bf_upd_wr_done      (bf_upd_wr_done),
+      .bf_upd_perr_valid   (bf_upd_perr_valid),
+      .upd_bf_perr_ready   (upd_bf_perr_ready),
+      .bf_upd_perr_bank    (bf_upd_perr_bank),
+      .bf_upd_perr_word    (bf_upd_perr_word),
+      .bf_err_valid        (bf_err_valid),
+      .bf_err_rec          (bf_err_rec),
+      .bf_stat_queries     (bf_stat_queries),
+      .bf_stat_positives   (bf_stat_positives),
+      .bf_stat_bypass      (bf_stat_bypass)
+  );
+
+  // filter model and backdoor access to the bank arrays
+  logic [64:0] model[NB][WORDS];
+  bit bad_word[NB][WORDS];
+  // a word being rewritten by the engine may answer with either value
+  logic [64:0] model_old[NB][WORDS];
+  bit changing[NB][WORDS];
+  int bd_bank;
+  int bd_word;
+  int bd_mismatch;
+  event ev_load_all;
+  event ev_load_one;
+  event ev_compare_all;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < NB; gb = gb + 1) begin : g_bd
+      always @(ev_load_all) begin
+        for (int w = 0; w < WORDS; w++) dut.g_bank[gb].u_ram.g_model.mem[w] = model[gb][w];
+      end
+      always @(ev_load_one) begin
+        if (bd_bank == gb) dut.g_bank[gb].u_ram.g_model.mem[bd_word] = model[gb][bd_word];
+      end
+      always @(ev_compare_all) begin
+        for (int w = 0; w < WORDS; w++) begin
+          if (dut.g_bank[gb].u_ram.g_model.mem[w] !== model[gb][w]) bd_mismatch++;
+        end
+      end
+    end
+  endgenerate
+
+  function automatic logic [64:0] with_parity(logic [63:0] d);
+    return {^d, d};
+  endfunction
+
+  function automatic logic [63:0] rand_word(int density_pct);
+    logic [63:0] d;
+    for (int i = 0; i < 64; i++) d[i] = ($urandom_range(99) < density_pct);
+    return d;
+  endfunction
+
+  // expected answer of one lookup
+  function automatic bit word_positive(logic [64:0] w, bit [HW-1:0] h);
+    bit all_set = 1'b1;
+    for (int k = 0; k < 6; k++) if (!w[h[17+6*k+:6]]) all_set = 1'b0;
+    return (^w) || all_set;
+  endfunction
+
+  function automatic expect_t model_lookup(lookup_t lk);
+    expect_t e;
+    bit [NL-1:0] eff;
+    bit [HW-1:0] h;
+    int b;
+    int w;
+    e.lk  = lk;
+    e.pos = '0;
+    e.amb = '0;
+    eff   = lk.mask;
+    if (!lk.family) eff[NL-1:16] = '0;
+    if (lk.unc) eff = '0;
+    for (int i = 0; i < NL; i++) begin
+      if (eff[i]) begin
+        h = lk.hash[i*HW+:HW];
+        b = h[4:0];
+        w = h[16:5] % WORDS;
+        e.pos[i] = word_positive(model[b][w], h);
+        if (changing[b][w]) e.amb[i] = (word_positive(model_old[b][w], h) != e.pos[i]);
+      end
+    end
+    e.to_prb = (e.pos != '0);
+    e.has_query = (eff != '0);
+    return e;
+  endfunction
+
+  // lookup generator state
+  int gen_mode;
+  int gen_enable;
+  lookup_t fixed_lk;
+  bit [6:0] next_slot;
+
+  localparam int MODE_ORDINARY = 0;
+  localparam int MODE_IDENTICAL = 1;
+  localparam int MODE_ALL48 = 2;
+  localparam int MODE_MIXED = 3;
+  localparam int MODE_PARITY = 4;
+  localparam int MODE_HOT = 5;
+  localparam int HOT_WORDS = 16;
+  int hot_bank[HOT_WORDS];
+  int hot_word[HOT_WORDS];
+
+  int bad_list_bank[$];
+  int bad_list_word[$];
+
+  function automatic bit [HW-1:0] rand_hash();
+    bit [HW-1:0] h;
+    h[31:0]  = $urandom;
+    h[52:32] = 21'($urandom);
+    return h;
+  endfunction
+
+  function automatic lookup_t make_lookup();
+    lookup_t lk;
+    int n;
+    int pick;
+    int base_bank;
+    lk.slot   = next_slot;
+    lk.family = 1'($urandom_range(1));
+    lk.prefix = {$urandom, $urandom};
+    for (int i = 0; i < NL; i++) lk.hash[i*HW+:HW] = rand_hash();
+    lk.short_valid = 1'($urandom_range(1));
+    lk.short_len = 5'($urandom_range(16));
+    lk.short_nh = 20'($urandom);
+    lk.unc = 1'b0;
+    lk.mask = '0;
+    case (gen_mode)
+      MODE_ORDINARY: begin
+        n = $urandom_range(2, 6);
+        for (int i = 0; i < n; i++) begin
+          pick = lk.family ? $urandom_range(NL - 1) : $urandom_range(15);
+          lk.mask[pick] = 1'b1;
+        end
+      end
+      MODE_IDENTICAL: lk = fixed_lk;
+      MODE_ALL48: begin
+        lk.family = 1'b1;
+        lk.mask   = '1;
+        if ($urandom_range(3) == 0) begin
+          base_bank = $urandom_range(NB - 1);
+          for (int i = 0; i < NL; i++) lk.hash[i*HW+:5] = 5'(base_bank + (i % 3));
+        end
+      end
+      MODE_MIXED: begin
+        pick = $urandom_range(9);
+        if (pick == 0) lk.mask = '0;
+        else if (pick == 1) lk.mask = 48'({$urandom, $urandom});
+        else begin
+          n = $urandom_range(1, 10);
+          for (int i = 0; i < n; i++) lk.mask[$urandom_range(NL-1)] = 1'b1;
+        end
+        if ($urandom_range(7) == 0) lk.unc = 1'b1;
+        if ($urandom_range(3) == 0) begin
+          base_bank = $urandom_range(NB - 1);
+          for (int i = 0; i < NL; i++) if ($urandom_range(1) != 0) lk.hash[i*HW+:5] = 5'(base_bank);
+        end
+        if (!lk.family) lk.mask[NL-1:16] = '0;
+      end
+      MODE_HOT: begin
+        n = $urandom_range(2, 6);
+        for (int i = 0; i < n; i++) begin
+          pick = lk.family ? $urandom_range(NL - 1) : $urandom_range(15);
+          lk.mask[pick] = 1'b1;
+          if ($urandom_range(1) == 0) begin
+            int s = $urandom_range(HOT_WORDS - 1);
+            lk.hash[pick*HW+:17] = {hot_word[s][11:0], hot_bank[s][4:0]};
+          end
+        end
+      end
+      MODE_PARITY: begin
+        n = $urandom_range(1, 4);
+        for (int i = 0; i < n; i++) begin
+          pick = lk.family ? $urandom_range(NL - 1) : $urandom_range(15);
+          lk.mask[pick] = 1'b1;
+          if ($urandom_range(1) == 0) begin
+            int s = $urandom_range(bad_list_bank.size() - 1);
+            lk.hash[pick*HW+:17] = {bad_list_word[s][11:0], bad_list_bank[s][4:0]};
+          end
+        end
+      end
+      default: ;
+    endcase
+    lk.slot = next_slot;
+    return lk;
+  endfunction
+
+  // front end: credits, then three stages and the drive register, which
+  // gives the request unit's four cycles from acceptance to the filter input
+  int credits;
+  lookup_t fe_lk[FE_DELAY];
+  bit fe_valid[FE_DELAY];
+  expect_t sb[$];
+  longint accepted;
+  longint released;
+  longint reserved_sum;
+  longint pos_sum;
+  longint credit_sum;
+  longint cycle;
+  longint last_progress;
+  longint stat_query_sum;
+  longint stat_pos_sum;
+  longint stat_bypass_sum;
+  longint bypass_count;
+  longint either_count;
+  longint latency_min = 1000;
+  longint expect_query_sum;
+  int errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= BUF_CREDITS;
+      for (int i = 0; i < FE_DELAY; i++) fe_valid[i] <= 1'b0;
+      req_bf_valid <= 1'b0;
+      idx_bf_valid <= 1'b0;
+    end else begin
+      automatic bit accept = (gen_enable != 0) && (credits > 0);
+      automatic lookup_t lk;
+      automatic expect_t e;
+      credits <= credits - accept + bf_req_buf_free;
+      if (accept) begin
+        lk = make_lookup();
+        next_slot <= next_slot + 1;
+        fe_lk[0]  <= lk;
+        accepted++;
+      end
+      fe_valid[0] <= accept;
+      for (int i = 1; i < FE_DELAY; i++) begin
+        fe_valid[i] <= fe_valid[i-1];
+        fe_lk[i] <= fe_lk[i-1];
+      end
+      req_bf_valid <= fe_valid[FE_DELAY-1];
+      idx_bf_valid <= fe_valid[FE_DELAY-1];
+      if (fe_valid[FE_DELAY-1]) begin
+        lk = fe_lk[FE_DELAY-1];
+        req_bf_slot <= lk.slot;
+        req_bf_family <= lk.family;
+        req_bf_prefix <= lk.prefix;
+        req_bf_hash <= lk.hash;
+        idx_bf_short_valid <= lk.short_valid;
+        idx_bf_short_len <= lk.short_len;
+        idx_bf_short_nh <= lk.short_nh;
+        idx_bf_mask <= lk.mask;
+        idx_bf_uncorrectable <= lk.unc;
+        e = model_lookup(lk);
+        e.arrive = cycle + 1;
+        sb.push_back(e);
+        reserved_sum += lk.family ? 48 : 16;
+        expect_query_sum += lk.unc ? 0 : $countones(lk.family ? lk.mask : (lk.mask & 48'hFFFF));
+      end else begin
+        req_bf_hash <= 'x;
+        idx_bf_mask <= 'x;
+      end
+    end
+  end
+
+  // scoreboard
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      credit_sum += bf_req_pcredit_ret;
+      stat_query_sum += bf_stat_queries;
+      stat_pos_sum += bf_stat_positives;
+      stat_bypass_sum += bf_stat_bypass;
+      if (bf_prb_valid && bf_rob_valid) begin
+        $error("both result ports valid in one cycle");
+        errors++;
+      end
+      if (bf_prb_valid || bf_rob_valid) begin
+        automatic expect_t e;
+        automatic logic [1:0] kind;
+        last_progress = cycle;
+        released++;
+        if (sb.size() == 0) begin
+          $error("result with no lookup outstanding");
+          errors++;
+        end else begin
+          e = sb.pop_front();
+          if (e.has_query && cycle - e.arrive < latency_min) latency_min = cycle - e.arrive;
+          if (bf_prb_valid) begin
+            pos_sum += $countones(bf_prb_pos);
+            if (e.amb != '0) either_count++;
+            if (((bf_prb_pos ^ e.pos) & ~e.amb) != '0 || bf_prb_slot !== e.lk.slot ||
+                bf_prb_family !== e.lk.family || bf_prb_prefix !== e.lk.prefix ||
+                bf_prb_short_valid !== e.lk.short_valid || bf_prb_short_len !== e.lk.short_len ||
+                bf_prb_short_nh !== e.lk.short_nh) begin
+              $error("slot %0d: probe result pos %h, expected %s pos %h", e.lk.slot, bf_prb_pos,
+                     e.to_prb ? "probe" : "bypass", e.pos);
+              errors++;
+            end
+          end else begin
+            bypass_count++;
+            if (e.amb != '0) either_count++;
+            kind = e.lk.unc ? KIND_ERROR : e.lk.short_valid ? KIND_MATCH : KIND_DEFAULT;
+            if ((e.pos & ~e.amb) != '0 || bf_rob_slot !== e.lk.slot || bf_rob_kind !== kind ||
+                (kind == KIND_MATCH && (bf_rob_nh !== e.lk.short_nh ||
+                                        bf_rob_len !== {2'b00, e.lk.short_len}))) begin
+              $error("slot %0d: bypass kind %0d, expected %s kind %0d pos %h", e.lk.slot,
+                     bf_rob_kind, e.to_prb ? "probe" : "bypass", kind, e.pos);
+              errors++;
+            end
+          end
+        end
+      end
+      if (sb.size() != 0 && cycle - last_progress > WATCHDOG) begin
+        $fatal(1, "watchdog: no result for %0d cycles with %0d lookups outstanding", WATCHDOG,
+               sb.size());
+      end
+      if (sb.size() == 0) last_progress = cycle;
+    end
+  end
+
+  // parity reports and error records
+  int perr_reports;
+  int err_records;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bf_upd_perr_valid && upd_bf_perr_ready) begin
+        perr_reports++;
+        if (!bad_word[bf_upd_perr_bank][bf_upd_perr_word]) begin
+          $error("parity report for a good word: bank %0d word %0d", bf_upd_perr_bank,
+                 bf_upd_perr_word);
+          errors++;
+        end
+      end
+      if (bf_err_valid) begin
+        err_records++;
+        if (bf_err_rec[31:0] !== {4'd0, 4'd0, 4'd3, 4'd2, 16'd0} ||
+            bf_err_rec[63:49] !== '0 ||
+            !bad_word[bf_err_rec[36:32]][bf_err_rec[48:37]%WORDS]) begin
+          $error("bad error record %h", bf_err_rec);
+          errors++;
+        end
+      end
+      upd_bf_perr_ready <= ($urandom_range(3) != 0);
+    end
+  end
+
+  // engine port
+  int wr_done_count;
+  int init_done_count;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bf_upd_wr_done) wr_done_count++;
+      if (bf_upd_init_done) init_done_count++;
+      if (bf_upd_wr_done && !upd_bf_wr_req) begin
+        $error("write done with no request");
+        errors++;
+      end
+    end
+  end
+
+  // lookups already in flight may read a rewritten word before or after the write
+  function automatic void widen_outstanding(int bank, int word);
+    bit [HW-1:0] h;
+    foreach (sb[n]) begin
+      for (int i = 0; i < NL; i++) begin
+        h = sb[n].lk.hash[i*HW+:HW];
+        if (sb[n].has_query && sb[n].lk.mask[i] && !sb[n].lk.unc &&
+            (sb[n].lk.family || i < 16) && h[4:0] == bank && h[16:5] % WORDS == word &&
+            word_positive(
+                model[bank][word], h
+            ) != sb[n].pos[i]) begin
+          sb[n].amb[i] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  task automatic engine_write(int bank, int word, logic [63:0] data, output int wait_cycles);
+    int done_before;
+    done_before = wr_done_count;
+    @(posedge clk);
+    upd_bf_wr_req  <= 1'b1;
+    upd_bf_wr_bank <= 5'(bank);
+    upd_bf_wr_word <= AW'(word);
+    upd_bf_wr_data <= data;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > 200) $fatal(1, "engine write to bank %0d never completed", bank);
+    end while (!bf_upd_wr_done);
+    changing[bank][word] = 1'b0;
+    upd_bf_wr_req <= 1'b0;
+    @(posedge clk);
+    if (wr_done_count != done_before + 1) begin
+      $error("write request gave %0d done pulses", wr_done_count - done_before);
+      errors++;
+    end
+  endtask
+
+  task automatic run_traffic(int mode, int n_cycles, output real rate);
+    longint acc0;
+    longint cyc0;
+    gen_mode   = mode;
+    gen_enable = 1;
+    repeat (300) @(posedge clk);
+    acc0 = accepted;
+    cyc0 = cycle;
+    repeat (n_cycles) @(posedge clk);
+    rate = real'(accepted - acc0) / real'(cycle - cyc0);
+    gen_enable = 0;
+  endtask
+
+  task automatic drain();
+    int n = 0;
+    while (sb.size() != 0 || fe_valid.or() != 0) begin
+      @(posedge clk);
+      n++;
+      if (n > 20000) $fatal(1, "drain did not finish");
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  initial begin
+    real rate_ordinary;
+    real rate_identical;
+    real rate_all48;
+    real rate_mixed;
+    real rate_parity;
+    int  wait_cycles;
+    int  max_wait;
+    int  init_cycles;
+    int  seed;
+    gen_enable = 0;
+    gen_mode = MODE_ORDINARY;
+    next_slot = 0;
+    errors = 0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    // garbage in the arrays before initialisation
+    for (int b = 0; b < NB; b++) begin
+      for (int w = 0; w < WORDS; w++) model[b][w] = 65'({$urandom, $urandom, $urandom});
+    end
+    ->ev_load_all;
+    #1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // initialisation writes every word to zero
+    upd_bf_init_req <= 1'b1;
+    init_cycles = 0;
+    do begin
+      @(posedge clk);
+      init_cycles++;
+      if (init_cycles > WORDS + 100) $fatal(1, "init did not finish");
+    end while (!bf_upd_init_done);
+    upd_bf_init_req <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int b = 0; b < NB; b++) for (int w = 0; w < WORDS; w++) model[b][w] = '0;
+    bd_mismatch = 0;
+    ->ev_compare_all;
+    #1;
+    if (bd_mismatch != 0 || init_done_count != 1) begin
+      $error("init: %0d words not zero, %0d done pulses", bd_mismatch, init_done_count);
+      errors++;
+    end
+    $display("init: %0d cycles", init_cycles);
+
+    // engine writes with no traffic
+    for (int n = 0; n < 64; n++) begin
+      automatic int b = $urandom_range(NB - 1);
+      automatic int w = $urandom_range(WORDS - 1);
+      automatic logic [63:0] d = rand_word(70);
+      engine_write(b, w, d, wait_cycles);
+      model[b][w] = with_parity(d);
+    end
+    bd_mismatch = 0;
+    ->ev_compare_all;
+    #1;
+    if (bd_mismatch != 0) begin
+      $error("engine writes: %0d words differ from the model", bd_mismatch);
+      errors++;
+    end
+
+    // filter contents: a mix of sparse, half-full and dense words
+    for (int b = 0; b < NB; b++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        automatic int kind = $urandom_range(9);
+        model[b][w] = with_parity(rand_word(kind < 3 ? 10 : kind < 7 ? 50 : 92));
+      end
+    end
+    ->ev_load_all;
+    #1;
+
+    // ordinary masks
+    run_traffic(MODE_ORDINARY, 3000, rate_ordinary);
+    drain();
+
+    // identical lookups, two pairs of lengths sharing a bank
+    fixed_lk = make_lookup();
+    fixed_lk.family = 1'b1;
+    fixed_lk.unc = 1'b0;
+    fixed_lk.mask = '0;
+    fixed_lk.mask[3] = 1'b1;
+    fixed_lk.mask[10] = 1'b1;
+    fixed_lk.mask[20] = 1'b1;
+    fixed_lk.mask[41] = 1'b1;
+    fixed_lk.hash[3*HW+:5] = 5'd7;
+    fixed_lk.hash[10*HW+:5] = 5'd7;
+    fixed_lk.hash[20*HW+:5] = 5'd19;
+    fixed_lk.hash[41*HW+:5] = 5'd19;
+    fixed_lk.hash[3*HW+5+:12] = 12'd100;
+    fixed_lk.hash[10*HW+5+:12] = 12'd200;
+    gen_mode = MODE_IDENTICAL;
+    gen_enable = 1;
+    repeat (300) @(posedge clk);
+    // writes to a bank that reads every cycle must still complete
+    max_wait = 0;
+    for (int n = 0; n < 8; n++) begin
+      automatic int b = (n % 2 != 0) ? 7 : 19;
+      automatic int w = $urandom_range(WORDS - 1);
+      engine_write(b, w, model[b][w][63:0], wait_cycles);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
+    end
+    gen_enable = 0;
+    drain();
+    run_traffic(MODE_IDENTICAL, 2000, rate_identical);
+    drain();
+
+    // all 48 lengths
+    run_traffic(MODE_ALL48, 2000, rate_all48);
+    drain();
+
+    // mixed masks, uncorrectable entries and forced collisions, with engine rewrites
+    gen_mode   = MODE_MIXED;
+    gen_enable = 1;
+    for (int n = 0; n < 40; n++) begin
+      automatic int b = $urandom_range(NB - 1);
+      automatic int w = $urandom_range(WORDS - 1);
+      engine_write(b, w, model[b][w][63:0], wait_cycles);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
+      repeat ($urandom_range(20)) @(posedge clk);
+    end
+    gen_enable = 0;
+    drain();
+    run_traffic(MODE_MIXED, 3000, rate_mixed);
+    drain();
+
+    // engine rewrites of words that lookups hit, with new contents
+    for (int n = 0; n < HOT_WORDS; n++) begin
+      hot_bank[n] = $urandom_range(NB - 1);
+      hot_word[n] = $urandom_range(WORDS - 1);
+    end
+    gen_mode   = MODE_HOT;
+    gen_enable = 1;
+    for (int n = 0; n < 120; n++) begin
+      automatic int s = $urandom_range(HOT_WORDS - 1);
+      automatic int b = hot_bank[s];
+      automatic int w = hot_word[s];
+      automatic int density = ($urandom_range(1) == 0) ? 97 : 30;
+      automatic logic [63:0] d = rand_word(density);
+      if (!changing[b][w]) begin
+        model_old[b][w] = model[b][w];
+        model[b][w] = with_parity(d);
+        changing[b][w] = 1'b1;
+        widen_outstanding(b, w);
+        engine_write(b, w, d, wait_cycles);
+        if (wait_cycles > max_wait) max_wait = wait_cycles;
+      end
+      repeat ($urandom_range(6)) @(posedge clk);
+    end
+    gen_enable = 0;
+    drain();
+    bd_mismatch = 0;
+    ->ev_compare_all;
+    #1;
+    if (bd_mismatch != 0) begin
+      $error("rewrites under traffic: %0d words differ from the model", bd_mismatch);
+      errors++;
+    end
+
+    // parity errors: flip the parity bit of some words
+    for (int n = 0; n < 24; n++) begin
+      automatic int b = $urandom_range(NB - 1);
+      automatic int w = $urandom_range(WORDS - 1);
+      model[b][w][64] = ~model[b][w][64];
+      bad_word[b][w]  = 1'b1;
+      bad_list_bank.push_back(b);
+      bad_list_word.push_back(w);
+      bd_bank = b;
+      bd_word = w;
+      ->ev_load_one;
+      #1;
+    end
+    run_traffic(MODE_PARITY, 2000, rate_parity);
+    drain();
+
+    // end checks
+    if (credit_sum != reserved_sum - pos_sum) begin
+      $error("credits returned %0d, expected %0d reserved less %0d positives", credit_sum,
+             reserved_sum, pos_sum);
+      errors++;
+    end
+    if (stat_query_sum != expect_query_sum) begin
+      $error("query statistic %0d, expected %0d", stat_query_sum, expect_query_sum);
+      errors++;
+    end
+    if (stat_pos_sum != pos_sum) begin
+      $error("positive statistic %0d, expected %0d", stat_pos_sum, pos_sum);
+      errors++;
+    end
+    if (stat_bypass_sum != bypass_count) begin
+      $error("bypass statistic %0d, expected %0d", stat_bypass_sum, bypass_count);
+      errors++;
+    end
+    if (perr_reports == 0 || err_records == 0) begin
+      $error("parity errors gave %0d reports and %0d records", perr_reports, err_records);
+      errors++;
+    end
+    if (released != accepted) begin
+      $error("%0d lookups accepted, %0d released", accepted, released);
+      errors++;
+    end
+    if (either_count == 0) begin
+      $error("no lookup read a word while it was rewritten");
+      errors++;
+    end
+    if (max_wait > 40) begin
+      $error("engine write waited %0d cycles", max_wait);
+      errors++;
+    end
+    $display("lookups %0d, positive lengths %0d, parity reports %0d, error records %0d", released,
+             pos_sum, perr_reports, err_records);
+    $display("longest engine write under traffic: %0d cycles", max_wait);
+    $display("lookups that read a word while it was rewritten: %0d", either_count);
+    $display("shortest latency of a lookup with queries, filter input to result: %0d cycles",
+             latency_min);
+    $display(
+        "lookups per cycle: ordinary %0.3f, identical %0.3f, all 48 lengths %0.3f, mixed %0.3f, parity %0.3f",
+        rate_ordinary, rate_identical, rate_all48, rate_mixed, rate_parity);
+    if (rate_ordinary < 0.999 || rate_identical < 0.999) begin
+      $error("throughput below one lookup a cycle");
+      errors++;
+    end
+    if (errors == 0) $display("PASS");
+    else $error("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,300 @@
+// Assertions of jl_bf: credits, queues, order and engine handshakes
+module jl_bf_chk #(
+    parameter BF_WORD_AW = 12,
+    parameter RA_AW = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        req_bf_valid,
+    input wire [ 6:0] req_bf_slot,
+    input wire        req_bf_family,
+    input wire        idx_bf_valid,
+    input wire        bf_req_buf_free,
+    input wire [ 6:0] bf_req_pcredit_ret,
+    input wire        bf_prb_valid,
+    input wire [ 6:0] bf_prb_slot,
+    input wire [47:0] bf_prb_pos,
+    input wire        bf_rob_valid,
+    input wire [ 6:0] bf_rob_slot,
+
+    input wire                  upd_bf_init_req,
+    input wire                  bf_upd_init_done,
+    input wire                  upd_bf_wr_req,
+    input wire [           4:0] upd_bf_wr_bank,
+    input wire [BF_WORD_AW-1:0] upd_bf_wr_word,
+    input wire [          63:0] upd_bf_wr_data,
+    input wire                  bf_upd_wr_done,
+    input wire                  bf_upd_perr_valid,
+    input wire                  upd_bf_perr_ready,
+    input wire [           4:0] bf_upd_perr_bank,
+    input wire [BF_WORD_AW-1:0] bf_upd_perr_word,
+
+    input wire [            3:0] bf_buf_count,
+    input wire                   bf_take,
+    input wire                   bf_ra_ready,
+    input wire [        RA_AW:0] bf_ra_occupancy,
+    input wire [           63:0] bf_stg_valid,
+    input wire [ (64*RA_AW)-1:0] bf_stg_id,
+    input wire [     (64*6)-1:0] bf_stg_len,
+    input wire [     (32*4)-1:0] bf_space,
+    input wire [     (32*4)-1:0] bf_freed,
+    input wire [     (32*8)-1:0] bf_occupied,
+    input wire [          255:0] bf_ans_valid,
+    input wire [(256*RA_AW)-1:0] bf_ans_id,
+    input wire [    (256*6)-1:0] bf_ans_len,
+    input wire [            2:0] bf_perr_count
+);
+
+  localparam BUF_DEPTH = 8;
+  localparam QUEUE_DEPTH = 8;
+  localparam RA_DEPTH = 1 << RA_AW;
+  localparam NL = 48;
+
+  // input buffer credits
+  int buf_used;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) buf_used <= 0;
+    else buf_used <= buf_used + int'(req_bf_valid) - int'(bf_req_buf_free);
+  end
+
+  a_buf_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) req_bf_valid |-> buf_used < BUF_DEPTH)
+  else $error("lookup arrived without an input buffer credit");
+
+  a_buf_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_req_buf_free |-> buf_used > 0)
+  else $error("buffer credit returned for no lookup");
+
+  a_in_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) req_bf_valid == idx_bf_valid)
+  else $error("descriptor and index result out of step");
+
+  a_buf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_buf_count <= BUF_DEPTH)
+  else $error("input buffer over its depth");
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_take |-> bf_ra_ready)
+  else $error("reassembly entry taken while full");
+
+  a_ra_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_ra_occupancy <= RA_DEPTH)
+  else $error("reassembly window over its depth");
+
+  // bank queues: credit count, occupancy and incoming queries add up to the depth
+  logic [31:0] bank_ok;
+  logic [31:0] bank_room_ok;
+  always_comb begin
+    for (int b = 0; b < 32; b++) begin
+      automatic int occ = $countones(bf_occupied[b*8+:8]);
+      automatic int stg = $countones(bf_stg_valid[b*2+:2]);
+      bank_ok[b] = (int'(bf_space[b*4+:4]) + occ + stg + int'(bf_freed[b*4+:4]) == QUEUE_DEPTH);
+      bank_room_ok[b] = (occ + stg <= QUEUE_DEPTH) && !(bf_stg_valid[b*2+1] && !bf_stg_valid[b*2]);
+    end
+  end
+
+  a_queue_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_ok == 32'hFFFF_FFFF)
+  else $error("bank queue credits out of balance: %h", bank_ok);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_room_ok == 32'hFFFF_FFFF)
+  else $error("bank queue written without room: %h", bank_room_ok);
+
+  // every query is issued once and answered once
+  bit outstanding  [RA_DEPTH][NL];
+  bit dup_issue;
+  bit stray_answer;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (outstanding[e, l]) outstanding[e][l] = 1'b0;
+      dup_issue <= 1'b0;
+      stray_answer <= 1'b0;
+    end else begin
+      automatic bit dup = 1'b0;
+      automatic bit stray = 1'b0;
+      for (int a = 0; a < 256; a++) begin
+        if (bf_ans_valid[a]) begin
+          automatic int e = bf_ans_id[a*RA_AW+:RA_AW];
+          automatic int l = bf_ans_len[a*6+:6];
+          if (!outstanding[e][l]) stray = 1'b1;
+          outstanding[e][l] = 1'b0;
+        end
+      end
+      for (int p = 0; p < 64; p++) begin
+        if (bf_stg_valid[p]) begin
+          automatic int e = bf_stg_id[p*RA_AW+:RA_AW];
+          automatic int l = bf_stg_len[p*6+:6];
+          if (outstanding[e][l]) dup = 1'b1;
+          outstanding[e][l] = 1'b1;
+        end
+      end
+      dup_issue <= dup;
+      stray_answer <= stray;
+    end
+  end
+
+  a_issue_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_issue)
+  else $error("query issued twice");
+
+  a_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !stray_answer)
+  else $error("answer for a query not outstanding");
+
+  // results leave in arrival order, one a cycle
+  logic [6:0] order_q[$];
+  logic [6:0] expect_slot;
+  logic order_empty;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      if (bf_prb_valid || bf_rob_valid) begin
+        if (order_q.size() != 0) void'(order_q.pop_front());
+      end
+      if (req_bf_valid) order_q.push_back(req_bf_slot);
+    end
+  end
+  always_comb begin
+    order_empty = (order_q.size() == 0);
+    expect_slot = order_empty ? 7'd0 : order_q[0];
+  end
+
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bf_prb_valid && bf_rob_valid))
+  else $error("probe and bypass results in one cycle");
+
+  a_order_prb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_prb_valid |-> !order_empty && bf_prb_slot == expect_slot)
+  else $error("probe result for slot %0d out of order", bf_prb_slot);
+
+  a_order_rob :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_rob_valid |-> !order_empty && bf_rob_slot == expect_slot)
+  else $error("bypass result for slot %0d out of order", bf_rob_slot);
+
+  a_pos_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_prb_valid |-> bf_prb_pos != 48'd0)
+  else $error("probe result with no positive length");
+
+  // probe-work credits: never more back than reserved, all back when idle
+  longint credit_open;
+  int idle_cycles;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_open <= 0;
+      idle_cycles <= 0;
+    end else begin
+      credit_open <= credit_open + (req_bf_valid ? (req_bf_family ? 48 : 16) : 0)
+          - bf_req_pcredit_ret - (bf_prb_valid ? $countones(
+          bf_prb_pos
+      ) : 0);
+      if (order_q.size() != 0 || req_bf_valid) idle_cycles <= 0;
+      else if (idle_cycles < 100) idle_cycles <= idle_cycles + 1;
+    end
+  end
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_open >= 0)
+  else $error("more probe-work credits returned than reserved");
+
+  a_credit_all :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cycles >= 8 |-> credit_open == 0)
+  else $error("%0d probe-work credits not returned", credit_open);
+
+  // engine handshakes
+  a_wr_done_req :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_upd_wr_done |-> upd_bf_wr_req)
+  else $error("write done with no request");
+
+  a_wr_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_upd_wr_done |=> !bf_upd_wr_done)
+  else $error("write done longer than one cycle");
+
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_bf_wr_req && !bf_upd_wr_done |=> upd_bf_wr_req &&
+      $stable(
+      upd_bf_wr_bank
+  ) && $stable(
+      upd_bf_wr_word
+  ) && $stable(
+      upd_bf_wr_data
+  ))
+  else $error("write request changed before done");
+
+  a_init_done_req :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_upd_init_done |-> upd_bf_init_req)
+  else $error("init done with no request");
+
+  a_init_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_upd_init_done |=> !bf_upd_init_done)
+  else $error("init done longer than one cycle");
+
+  a_init_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_bf_init_req |-> !req_bf_valid)
+  else $error("lookup during initialisation");
+
+  // parity report queue
+  a_perr_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_perr_count <= 3'd4)
+  else $error("parity report queue over its depth");
+
+  a_perr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_upd_perr_valid && !upd_bf_perr_ready |=> bf_upd_perr_valid &&
+      $stable(
+      bf_upd_perr_bank
+  ) && $stable(
+      bf_upd_perr_word
+  ))
+  else $error("parity report changed while waiting");
+
+endmodule
+
+bind jl_bf jl_bf_chk #(
+    .BF_WORD_AW(BF_WORD_AW),
+    .RA_AW     (4)
+) u_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .req_bf_valid      (req_bf_valid),
+    .req_bf_slot       (req_bf_slot),
+    .req_bf_family     (req_bf_family),
+    .idx_bf_valid      (idx_bf_valid),
+    .bf_req_buf_free   (bf_req_buf_free),
+    .bf_req_pcredit_ret(bf_req_pcredit_ret),
+    .bf_prb_valid      (bf_prb_valid),
+    .bf_prb_slot       (bf_prb_slot),
+    .bf_prb_pos        (bf_prb_pos),
+    .bf_rob_valid      (bf_rob_valid),
+    .bf_rob_slot       (bf_rob_slot),
+    .upd_bf_init_req   (upd_bf_init_req),
+    .bf_upd_init_done  (bf_upd_init_done),
+    .upd_bf_wr_req     (upd_bf_wr_req),
+    .upd_bf_wr_bank    (upd_bf_wr_bank),
+    .upd_bf_wr_word    (upd_bf_wr_word),
+    .upd_bf_wr_data    (upd_bf_wr_data),
+    .bf_upd_wr_done    (bf_upd_wr_done),
+    .bf_upd_perr_valid (bf_upd_perr_valid),
+    .upd_bf_perr_ready (upd_bf_perr_ready),
+    .bf_upd_perr_bank  (bf_upd_perr_bank),
+    .bf_upd_perr_word  (bf_upd_perr_word),
+    .bf_buf_count      (bf_buf_count),
+    .bf_take           (bf_take),
+    .bf_ra_ready       (bf_ra_ready),
+    .bf_ra_occupancy   (bf_ra_occupancy),
+    .bf_stg_valid      (bf_stg_valid),
+    .bf_stg_id         (bf_stg_id),
+    .bf_stg_len        (bf_stg_len),
+    .bf_space          (bf_space),
+    .bf_freed          (bf_freed),
+    .bf_occupied       (bf_occupied),
+    .bf_ans_valid      (bf_ans_valid),
+    .bf_ans_id         (bf_ans_id),
+    .bf_ans_len        (bf_ans_len),
+    .bf_perr_count     (bf_perr_count)
+);
