@@ -1,0 +1,279 @@
+// Update engine assertions
+module jl_upd_chk #(
+    parameter BF_WORD_AW   = 12,
+    parameter HT_BUCKET_AW = 14
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         s_cmd_tvalid,
+    input logic         s_cmd_tready,
+    input logic [127:0] s_cmd_tdata,
+    input logic         m_sts_tvalid,
+    input logic         m_sts_tready,
+    input logic [ 31:0] m_sts_tdata,
+
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [ 31:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [255:0] m_axi_wdata,
+    input logic [ 31:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [ 31:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+
+    input logic csr_upd_enable,
+    input logic upd_csr_init_busy,
+    input logic upd_csr_init_done,
+
+    input logic        upd_idx_op_req,
+    input logic [ 2:0] upd_idx_op_code,
+    input logic        upd_idx_op_family,
+    input logic [15:0] upd_idx_op_top16,
+    input logic [16:0] upd_idx_op_count,
+    input logic [ 4:0] upd_idx_op_len,
+    input logic [19:0] upd_idx_op_nh,
+    input logic        upd_idx_op_cover_valid,
+    input logic [ 4:0] upd_idx_op_cover_len,
+    input logic [19:0] upd_idx_op_cover_nh,
+    input logic [ 5:0] upd_idx_op_mask_idx,
+    input logic        idx_upd_op_done,
+
+    input logic                  upd_bf_init_req,
+    input logic                  bf_upd_init_done,
+    input logic                  upd_bf_wr_req,
+    input logic [           4:0] upd_bf_wr_bank,
+    input logic [BF_WORD_AW-1:0] upd_bf_wr_word,
+    input logic [          63:0] upd_bf_wr_data,
+    input logic                  bf_upd_wr_done,
+
+    input logic                    upd_prb_init_req,
+    input logic                    prb_upd_init_done,
+    input logic                    upd_prb_req,
+    input logic                    upd_prb_write,
+    input logic [             2:0] upd_prb_bank,
+    input logic [HT_BUCKET_AW-1:0] upd_prb_bucket,
+    input logic [             1:0] upd_prb_way,
+    input logic [            87:0] upd_prb_wdata,
+    input logic                    prb_upd_done,
+
+    input logic         upd_prb_req_q,
+    input logic [127:0] upd_snap_q,
+    input logic [  1:0] upd_settle_q
+);
+
+  localparam OUTSTANDING = 8;
+
+  // commands accepted and statuses sent
+  logic [1:0] chk_open_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_open_q <= 2'd0;
+    else chk_open_q <= chk_open_q + (s_cmd_tvalid && s_cmd_tready) - (m_sts_tvalid && m_sts_tready);
+  end
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_open_q <= 2'd1);
+  a_status_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sts_tvalid |-> chk_open_q == 2'd1);
+  a_no_intake_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) s_cmd_tready |-> chk_open_q == 2'd0);
+  a_intake_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cmd_tready |-> csr_upd_enable && upd_csr_init_done && !upd_csr_init_busy);
+  a_status_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_sts_tvalid && !m_sts_tready |=> m_sts_tvalid && $stable(
+      m_sts_tdata
+  ));
+  a_status_code :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sts_tvalid |-> m_sts_tdata[19:16] <= 4'd6);
+  a_status_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sts_tvalid |-> m_sts_tdata[31:26] == 6'd0);
+  a_initialised_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_csr_init_done |=> upd_csr_init_done);
+
+  // AXI channels
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+  a_ar_single :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen == 8'd0);
+  a_aw_size :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awsize == 3'd5);
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:5]} + {1'b0, m_axi_awlen} <= 9'd127);
+
+  // writes waiting for their response, in order; a read must not touch one
+  logic [26:0] chk_wr_beat_q  [OUTSTANDING];
+  logic [ 8:0] chk_wr_len_q   [OUTSTANDING];
+  logic [ 3:0] chk_wr_count_q;
+  logic [ 2:0] chk_wr_head_q;
+  logic [ 2:0] chk_wr_tail_q;
+  logic        chk_rd_hit;
+  logic [ 3:0] chk_rd_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wr_count_q <= '0;
+      chk_wr_head_q  <= '0;
+      chk_wr_tail_q  <= '0;
+      chk_rd_count_q <= '0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        chk_wr_beat_q[chk_wr_tail_q] <= m_axi_awaddr[31:5];
+        chk_wr_len_q[chk_wr_tail_q]  <= {1'b0, m_axi_awlen} + 9'd1;
+        chk_wr_tail_q                <= chk_wr_tail_q + 1'b1;
+      end
+      if (m_axi_bvalid && m_axi_bready) chk_wr_head_q <= chk_wr_head_q + 1'b1;
+      chk_wr_count_q <= chk_wr_count_q + (m_axi_awvalid && m_axi_awready) - (m_axi_bvalid && m_axi_bready);
+      chk_rd_count_q <= chk_rd_count_q + (m_axi_arvalid && m_axi_arready) - (m_axi_rvalid && m_axi_rready);
+    end
+  end
+
+  always_comb begin
+    chk_rd_hit = 1'b0;
+    for (int i = 0; i < OUTSTANDING; i++) begin
+      if (3'(i - chk_wr_head_q) < chk_wr_count_q[2:0] || (chk_wr_count_q == 4'd8)) begin
+        if (m_axi_araddr[31:5] >= chk_wr_beat_q[i] && m_axi_araddr[31:5] < chk_wr_beat_q[i] + chk_wr_len_q[i])
+          chk_rd_hit = 1'b1;
+      end
+    end
+  end
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && m_axi_arready |-> !chk_rd_hit);
+  a_writes_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_wr_count_q <= 4'd4);
+  a_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_rd_count_q <= 4'd4);
+  a_no_stray_b :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> chk_wr_count_q != 4'd0);
+  a_no_stray_r :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> chk_rd_count_q != 4'd0);
+
+  // engine ports: level request, fields held until done
+  a_prb_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_prb_req && !prb_upd_done |=> upd_prb_req && $stable(
+      upd_prb_write
+  ) && $stable(
+      upd_prb_bank
+  ) && $stable(
+      upd_prb_bucket
+  ) && (!upd_prb_write || $stable(
+      upd_prb_way
+  ) && $stable(
+      upd_prb_wdata
+  )));
+  a_bf_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_bf_wr_req && !bf_upd_wr_done |=> upd_bf_wr_req && $stable(
+      upd_bf_wr_bank
+  ) && $stable(
+      upd_bf_wr_word
+  ) && $stable(
+      upd_bf_wr_data
+  ));
+  a_idx_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_idx_op_req && !idx_upd_op_done |=> upd_idx_op_req && $stable(
+      upd_idx_op_code
+  ) && $stable(
+      upd_idx_op_family
+  ) && $stable(
+      upd_idx_op_top16
+  ) && $stable(
+      upd_idx_op_count
+  ) && $stable(
+      upd_idx_op_len
+  ) && $stable(
+      upd_idx_op_nh
+  ) && $stable(
+      upd_idx_op_cover_valid
+  ) && $stable(
+      upd_idx_op_cover_len
+  ) && $stable(
+      upd_idx_op_cover_nh
+  ) && $stable(
+      upd_idx_op_mask_idx
+  ));
+  a_bf_init_held :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_bf_init_req && !bf_upd_init_done |=> upd_bf_init_req);
+  a_prb_init_held :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_prb_init_req && !prb_upd_init_done |=> upd_prb_init_req);
+  a_prb_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_upd_done |=> !upd_prb_req);
+  a_bf_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_upd_wr_done |=> !upd_bf_wr_req);
+  a_idx_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) idx_upd_op_done |=> !upd_idx_op_req);
+
+  // internal queues and tables
+  a_mem_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) u_mem.mem_rd_count_q <= 3'd4);
+  a_mem_writes_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) u_mem.mem_wr_count_q <= 3'd4);
+  a_reloc_nodes_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) u_reloc.reloc_count_q <= 8'd170);
+  a_reloc_head_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_reloc.reloc_state_q != 5'd0 && u_reloc.reloc_count_q != 8'd0 |-> u_reloc.reloc_head_q < u_reloc.reloc_count_q);
+  a_one_bucket_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(upd_prb_req_q && u_reloc.reloc_prb_req));
+  a_zeroing_only_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) u_mem.mem_zero_state_q != 3'd0 |-> upd_csr_init_busy);
+
+  // fence: no on-chip write starts while older lookups are in flight
+  logic chk_fence_clear;
+  assign chk_fence_clear = (upd_snap_q == '0) && (upd_settle_q == 2'd0);
+
+  a_fence_prb :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      upd_prb_req && upd_prb_write
+  ) |-> chk_fence_clear);
+  a_fence_bf :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(upd_bf_wr_req) |-> chk_fence_clear);
+  a_fence_idx :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(upd_idx_op_req) |-> chk_fence_clear);
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      upd_bf_init_req
+  ) |-> upd_csr_init_busy && !upd_prb_req && !upd_bf_wr_req);
+
+endmodule
+
+bind jl_upd jl_upd_chk #(
+    .BF_WORD_AW  (BF_WORD_AW),
+    .HT_BUCKET_AW(HT_BUCKET_AW)
+) u_upd_chk (.*);
