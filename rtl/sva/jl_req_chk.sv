@@ -1,0 +1,161 @@
+// Assertions for jl_req
+// the reset is sampled here by disable iff as well as by the flops
+/* verilator lint_off SYNCASYNCNET */
+module jl_req_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        s_lkp_tvalid,
+    input logic        s_lkp_tready,
+    input logic        csr_lkp_enable,
+    input logic [ 7:0] csr_write_share,
+    input logic [10:0] csr_probe_pool,
+    input logic        idx_req_hold_req,
+    input logic        rob_req_free_valid,
+    input logic        bf_req_buf_free,
+    input logic [ 6:0] bf_req_pcredit_ret,
+    input logic [ 7:0] prb_req_pcredit_ret,
+
+    input logic        req_accept,
+    input logic        req_held,
+    input logic [ 7:0] req_inflight_q,
+    input logic [ 3:0] req_buf_q,
+    input logic [11:0] req_outstanding_q,
+    input logic [ 8:0] req_ret_q,
+    input logic [11:0] req_reserve,
+    input logic [ 6:0] req_slot_q,
+
+    input logic       req_rob_alloc_valid,
+    input logic [6:0] req_rob_alloc_slot,
+    input logic       req_idx_rd_valid,
+    input logic       req_bf_valid,
+    input logic [6:0] req_bf_slot,
+    input logic       req_stat_hold
+);
+
+  localparam logic [7:0] SLOTS = 8'd128;
+  localparam logic [3:0] BUF_CREDITS = 4'd8;
+  localparam logic [11:0] POOL_MIN = 12'd48;
+  localparam int RD_LAT = 3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // intake gating
+  a_disabled :
+  assert property (!csr_lkp_enable |-> !s_lkp_tready);
+  a_held_refuses :
+  assert property (req_held |-> !s_lkp_tready);
+  a_accept_is_handshake :
+  assert property (req_accept == (s_lkp_tvalid && s_lkp_tready));
+
+  // control state stays known
+  a_known :
+  assert property (!$isunknown(
+      {
+        s_lkp_tready,
+        req_inflight_q,
+        req_buf_q,
+        req_outstanding_q,
+        req_slot_q,
+        req_rob_alloc_valid,
+        req_bf_valid
+      }
+  ));
+
+  // credit counters stay in range
+  a_slots_limit :
+  assert property (req_inflight_q <= SLOTS);
+  a_slot_free_owned :
+  assert property (rob_req_free_valid |-> req_inflight_q != 8'd0);
+  a_buf_limit :
+  assert property (req_buf_q <= BUF_CREDITS);
+  a_buf_free_owned :
+  assert property (bf_req_buf_free |-> req_buf_q < BUF_CREDITS || req_accept);
+  a_full_refuses :
+  assert property (req_inflight_q == SLOTS || req_buf_q == 4'd0 |-> !s_lkp_tready);
+  a_ret_sum :
+  assert property (req_ret_q == $past({2'b00, bf_req_pcredit_ret} + {1'b0, prb_req_pcredit_ret}));
+  a_pcredit_no_underflow :
+  assert property ({1'b0, req_outstanding_q} + {1'b0, req_reserve} >= {4'd0, req_ret_q});
+
+  // the pool may only change while nothing is in flight, so the bound holds across a stable pool
+  a_pcredit_limit :
+  assert property ($stable(
+      csr_probe_pool
+  ) && $past(
+      $stable(csr_probe_pool)
+  ) |-> req_outstanding_q <=
+      (({1'b0, csr_probe_pool} < POOL_MIN) ? POOL_MIN : {1'b0, csr_probe_pool}));
+
+  // held cycles are spaced by the write share, counted here on their own
+  logic [8:0] chk_since_q;
+  wire  [8:0] chk_share = (csr_write_share < 8'd2) ? 9'd2 : {1'b0, csr_write_share};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_since_q <= 9'd511;
+    else if (req_held) chk_since_q <= 9'd1;
+    else if (chk_since_q != 9'd511) chk_since_q <= chk_since_q + 9'd1;
+  end
+
+  a_hold_spacing :
+  assert property (req_held |-> chk_since_q >= chk_share);
+  a_hold_needs_request :
+  assert property (req_held |-> idx_req_hold_req);
+  a_hold_stat :
+  assert property (req_held |=> req_stat_hold);
+
+  // slots in sequence
+  a_slot_step :
+  assert property (req_accept |=> req_slot_q == $past(req_slot_q) + 7'd1);
+  a_slot_still :
+  assert property (!req_accept |=> $stable(req_slot_q));
+  a_alloc_next :
+  assert property (req_accept |=> req_rob_alloc_valid && req_rob_alloc_slot == $past(req_slot_q));
+  a_alloc_only :
+  assert property (req_rob_alloc_valid |-> $past(req_accept));
+  a_index_read :
+  assert property (req_idx_rd_valid == req_rob_alloc_valid);
+  a_descriptor :
+  assert property (req_rob_alloc_valid |-> ##RD_LAT req_bf_valid && req_bf_slot == $past(
+      req_rob_alloc_slot, RD_LAT
+  ));
+  a_no_extra_descriptor :
+  assert property (req_bf_valid |-> $past(req_rob_alloc_valid, RD_LAT));
+
+  c_held :
+  cover property (req_held);
+  c_full :
+  cover property (s_lkp_tvalid && req_inflight_q == SLOTS);
+
+endmodule
+
+bind jl_req jl_req_chk u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_lkp_tvalid       (s_lkp_tvalid),
+    .s_lkp_tready       (s_lkp_tready),
+    .csr_lkp_enable     (csr_lkp_enable),
+    .csr_write_share    (csr_write_share),
+    .csr_probe_pool     (csr_probe_pool),
+    .idx_req_hold_req   (idx_req_hold_req),
+    .rob_req_free_valid (rob_req_free_valid),
+    .bf_req_buf_free    (bf_req_buf_free),
+    .bf_req_pcredit_ret (bf_req_pcredit_ret),
+    .prb_req_pcredit_ret(prb_req_pcredit_ret),
+    .req_accept         (req_accept),
+    .req_held           (req_held),
+    .req_inflight_q     (req_inflight_q),
+    .req_buf_q          (req_buf_q),
+    .req_outstanding_q  (req_outstanding_q),
+    .req_ret_q          (req_ret_q),
+    .req_reserve        (req_reserve),
+    .req_slot_q         (req_slot_q),
+    .req_rob_alloc_valid(req_rob_alloc_valid),
+    .req_rob_alloc_slot (req_rob_alloc_slot),
+    .req_idx_rd_valid   (req_idx_rd_valid),
+    .req_bf_valid       (req_bf_valid),
+    .req_bf_slot        (req_bf_slot),
+    .req_stat_hold      (req_stat_hold)
+);
