@@ -1,0 +1,8 @@
+rtl/sva/jl_bf_chk.sv
+rtl/sva/jl_csr_chk.sv
+rtl/sva/jl_idx_chk.sv
+rtl/sva/jl_prb_chk.sv
+rtl/sva/jl_req_chk.sv
+rtl/sva/jl_rob_chk.sv
+rtl/sva/jl_top_chk.sv
+rtl/sva/jl_upd_chk.sv
