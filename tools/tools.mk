@@ -1,0 +1,76 @@
+# Command lines of the simulator (poppy), synthesis (gatesyn), the router
+# (laypnr) and the equivalence checker (eqcheck)
+
+SIM := poppy
+SYN := gatesyn
+LEC := eqcheck
+PNR_EXE = $(shell command -v laypnr)
+
+SIM_CACHE ?= $(abspath $(BUILD))/sim-cache
+
+# tool versions
+TOOL_VERSIONS = $(SIM) --version; $(SYN) --version; laypnr -version; $(LEC) --version
+
+# simulation
+# The test and mutant runners fill in the fields in braces. Builds go through
+# one cache, so every test after the first of a file list starts at once.
+SIM_UNIT_CMD = $(SIM) sim --cache $(SIM_CACHE) -f {files} --top tb --seed 1
+SIM_TOP_CMD = $(SIM) sim --cache $(SIM_CACHE) -f $(RTL_LIST) -f $(SVA_LIST) -f $(TB_LIST) \
+  --top tb --seed {seed} +TEST={test} {plusargs}
+SIM_UNIT_BUILD_CMD = $(SIM) elab -f {files} --top tb
+SIM_TOP_BUILD_CMD = $(SIM) elab -f $(RTL_LIST) -f $(SVA_LIST) -f $(TB_LIST) --top tb
+
+# elaboration check
+ELAB_CMD = $(SYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST)
+
+# synthesis
+# The first library sets the time unit, so the cell libraries (ps) go ahead
+# of the RAM macros (ns). Under a run record an SDC line that fails stops the
+# run, where it would otherwise only warn.
+SYNTH_CMD = $(SYN) --run-record $(SYNTH_OUT)/synth.run.json tools/synth.tcl
+
+# place and route through the stock flow
+# Our own make variables must not reach the flow's make, so MAKEFLAGS is
+# cleared. The sign-off step runs under a run record, which passes only when
+# every net is routed, the router reports no violation and setup and hold are
+# met at both corners.
+PNR_MAKE = cd $(PNR_DIR) && MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS)
+PNR_FLOW_CMD = ($(PNR_MAKE) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(TOP).v) finish)
+PNR_SIGNOFF_CMD = ($(PNR_MAKE) OR_ARGS="--run-record $(abspath $(PNR_DIR))/signoff.json" \
+  RUN_SCRIPT=$(abspath tools/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run)
+
+# equivalence of the routed netlist with the RTL
+# The checker refuses inputs in its working folder, so they go one below.
+# The control rule is off because it finds no partner in the reference for
+# the bits of the reset synchronizer, which the reference keeps as one word.
+# The proof then does not look for glitches on the clock and reset nets.
+LEC_DIR = $(PNR_DIR)/lec
+LEC_REF_CMD = $(SYN) ref --top $(TOP) $(addprefix --lib ,$(LIBERTY_FILES)) \
+  $(addprefix -G ,$(PNR_PARAMS)) -D JL_RAM_MACROS -f $(RTL_LIST) \
+  -o $(LEC_DIR)/in/ref.v --findings $(LEC_DIR)/in/findings.txt
+
+define PNR_LEC_RECIPE
+rm -rf $(LEC_DIR)
+mkdir -p $(LEC_DIR)/in
+cp $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v $(LEC_DIR)/in/net.v
+cp -r $(PNR_DIR)/synth/stages $(LEC_DIR)/in/stages
+$(LEC_REF_CMD) 2>&1 | tee $(LEC_DIR)/ref.log
+printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(TOP)'" \
+  "verilog_design2_top: '$(TOP)'" \
+  "liberty_files:" \
+  $(foreach lib,$(LIBERTY_FILES),"  - '$(lib)'") \
+  "mode: replace" \
+  "golden_x: free" \
+  "control_rule: off" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: 3600" \
+  "report_json: report.json" > $(LEC_DIR)/job.yaml
+cd $(LEC_DIR) && $(LEC) --config job.yaml 2>&1 | tee lec.log
+endef
