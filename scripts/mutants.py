@@ -1,0 +1,458 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, or run each against its test."""
+
+import argparse
+import glob
+import hashlib
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = (
+    "# Deliberate test bugs: each row is a one-line fault that is applied to a copy\n"
+    "# of rtl/ and must make the named test fail. rtl/ itself never holds them.\n"
+)
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+NO_TEST = "-"
+SHARED = {
+    "jl_fifo",
+    "jl_skid",
+    "jl_ram_sp",
+    "jl_ram_tiles",
+    "jl_h3",
+    "jl_secded_enc",
+    "jl_secded_dec",
+    "jl_rst_sync",
+    "jl_top",
+}
+SEED = b"juneau-lpm mutants"
+TEST_LISTS = ["dv/tests/testlist.txt", "dv/tests/testlist_perf.txt"]
+UNIT_PASS = "PASS"
+TOP_PASS = "TEST PASSED"
+
+CONTROL_NAMES = re.compile(
+    r"valid|ready|req|ack|done|state|cnt|count|credit|ptr|full|empty|busy|hold|"
+    r"grant|sel|_en\b|enable|_we\b|stall|pend|fence|kick|head|tail|start|last|err"
+)
+SKIP_LINE = re.compile(
+    r"^\s*(input|output|inout|parameter|localparam|module|endmodule|genvar|integer|"
+    r"`|always|initial|function|endfunction|task|endtask|generate|endgenerate|for\s*\(|"
+    r"begin|end\b|endcase|default\s*:?\s*$)"
+    r"|\$(display|error|fatal|warning|info|finish)|\bassert\b|\bcover\b|\brst_n\b"
+)
+DECLARATION = re.compile(r"^\s*(wire|reg)\b[^=]*;\s*$")
+
+
+# mutation operators
+
+def outside_brackets(code, position):
+    """False inside an index, a part select or a replication count."""
+    opened = []
+    for index, char in enumerate(code[:position]):
+        if char in "([{":
+            opened.append((char, index))
+        elif char in ")]}" and opened:
+            opened.pop()
+    for char, index in opened:
+        if char == "[":
+            return False
+        if char == "(" and code[:index].rstrip().endswith("{"):
+            return False
+    return True
+
+
+def replace_first(pattern, replacement):
+    def operator(code):
+        for match in re.finditer(pattern, code):
+            if outside_brackets(code, match.start()):
+                return code[: match.start()] + match.expand(replacement) + code[match.end() :]
+        return None
+
+    return operator
+
+
+def flip_constant(code):
+    for match in re.finditer(r"(\d+)'([bBdDhH])([0-9a-fA-F_]+)", code):
+        if not outside_brackets(code, match.start()):
+            continue
+        base = match.group(2).lower()
+        digits = match.group(3).replace("_", "")
+        value = int(digits, {"b": 2, "d": 10, "h": 16}[base]) ^ 1
+        text = {"b": format(value, "b"), "d": str(value), "h": format(value, "x")}[base]
+        return code[: match.start()] + f"{match.group(1)}'{base}{text}" + code[match.end() :]
+    return None
+
+
+def invert_condition(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    depth = 0
+    for position in range(match.end() - 1, len(code)):
+        if code[position] == "(":
+            depth += 1
+        elif code[position] == ")":
+            depth -= 1
+            if depth == 0:
+                inner = code[match.end() : position]
+                return code[: match.end()] + f"!({inner})" + code[position:]
+    return None
+
+
+TERM = r"!?~?[A-Za-z_]\w*(?:\[[^\]]*\])?"
+OPERATORS = [
+    ("eq_to_ne", replace_first(r"(?<![=!<>])==(?!=)", "!=")),
+    ("ne_to_eq", replace_first(r"!=(?!=)", "==")),
+    ("and_to_or", replace_first(r"&&", "||")),
+    ("or_to_and", replace_first(r"\|\|", "&&")),
+    ("lt_to_le", replace_first(r"(?<=\s)<(?=\s)", "<=")),
+    ("gt_to_ge", replace_first(r"(?<=\s)>(?=\s)", ">=")),
+    ("ge_to_gt", replace_first(r"(?<=\s)>=(?=\s)", ">")),
+    ("plus_one_to_minus", replace_first(r"(?<=\s)\+(\s+(?:\d*'[dD])?1)\b(?!')", r"-\1")),
+    ("minus_one_to_plus", replace_first(r"(?<=\s)-(\s+(?:\d*'[dD])?1)\b(?!')", r"+\1")),
+    ("add_to_sub", replace_first(r"(?<=\s)\+(?=\s)", "-")),
+    ("xor_to_or", replace_first(r"(?<=\s)\^(?=\s)", "|")),
+    ("flip_constant", flip_constant),
+    ("invert_condition", invert_condition),
+    ("drop_term", replace_first(r"\s*(?:&&|\|\|)\s*" + TERM + r"(?=\s*(?:[);,]|&&|\|\|))", "")),
+]
+
+
+def split_comment(text):
+    position = text.find("//")
+    if position < 0:
+        return text, ""
+    return text[:position], text[position:]
+
+
+def normalize(text):
+    return " ".join(text.split())
+
+
+def classify(code):
+    if re.search(r"\bif\s*\(|\bcase\s*\(|==|!=|&&|\|\||(?<=\s)[<>]=?(?=\s)", code):
+        return "control"
+    target = code.split("<=")[0] if "<=" in code else code.split("=")[0]
+    if CONTROL_NAMES.search(target):
+        return "control"
+    return "datapath"
+
+
+# table
+
+def read_table(path):
+    rows = []
+    if not os.path.isfile(path):
+        return rows
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if fields == COLUMNS:
+                continue
+            if len(fields) != len(COLUMNS):
+                sys.exit(f"{path}:{number}: expected {len(COLUMNS)} columns")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(path, rows):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as handle:
+        handle.write(HEADER)
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+# draw
+
+def unit_files():
+    files = []
+    for path in sorted(glob.glob("rtl/jl_*.v")):
+        module = os.path.basename(path)[:-2]
+        if module not in SHARED:
+            files.append(path)
+    return files
+
+
+def unit_of(path):
+    parts = os.path.basename(path)[:-2].split("_")
+    return "_".join(parts[:2])
+
+
+def candidates():
+    """Every unit line that at least one operator can change."""
+    found = {}
+    for path in unit_files():
+        in_block_comment = False
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n").replace("\t", " ")
+                if in_block_comment:
+                    if "*/" in text:
+                        in_block_comment = False
+                    continue
+                if "/*" in text and "*/" not in text:
+                    in_block_comment = True
+                    continue
+                code, _ = split_comment(text)
+                if not code.strip() or SKIP_LINE.search(code) or DECLARATION.search(code):
+                    continue
+                applicable = [name for name, operator in OPERATORS if operator(code)]
+                if applicable:
+                    found[f"{path}:{number}"] = (path, number, text, code, applicable)
+    return found
+
+
+def random_source(path):
+    with open(path, "wb") as handle:
+        for counter in range(1 << 14):
+            handle.write(hashlib.sha256(SEED + counter.to_bytes(4, "big")).digest())
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], normalize(row["old"])) for row in rows}
+    found = candidates()
+    if not found:
+        sys.exit("no candidate lines in the unit files")
+
+    os.makedirs(args.out, exist_ok=True)
+    source = os.path.join(args.out, "random_source")
+    random_source(source)
+    shuffled = subprocess.run(
+        ["shuf", f"--random-source={source}"],
+        input="\n".join(sorted(found)) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
+
+    wanted = {"control": args.control, "datapath": args.datapath}
+    used = {name: 0 for name, _ in OPERATORS}
+    order = [name for name, _ in OPERATORS]
+    operators = dict(OPERATORS)
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    added = 0
+    for key in shuffled:
+        path, number, text, code, applicable = found[key]
+        if (path, normalize(text)) in taken:
+            continue
+        kind = classify(code)
+        if wanted[kind] == 0:
+            continue
+        name = min(applicable, key=lambda op: (used[op], order.index(op)))
+        used[name] += 1
+        _, comment = split_comment(text)
+        new = operators[name](code) + comment
+        rows.append(
+            {
+                "id": f"M{next_id:03d}",
+                "unit": unit_of(path),
+                "file": path,
+                "line": number,
+                "class": kind,
+                "old": text.strip(),
+                "new": new.strip(),
+                "test": NO_TEST,
+            }
+        )
+        taken.add((path, normalize(text)))
+        wanted[kind] -= 1
+        next_id += 1
+        added += 1
+        if not any(wanted.values()):
+            break
+    write_table(args.table, rows)
+    print(f"{added} rows added to {args.table}")
+    if any(wanted.values()):
+        print(f"short of lines: {wanted}")
+        return 1
+    return 0
+
+
+# run
+
+def find_test(name, args):
+    unit = name[len("unit/") :] if name.startswith("unit/") else name
+    files = f"dv/unit/{unit}/files.f"
+    if os.path.isfile(files):
+        return (
+            args.unit_cmd.format(files=files),
+            args.unit_build_cmd.format(files=files),
+            UNIT_PASS,
+        )
+    for path in TEST_LISTS:
+        if not os.path.isfile(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) >= 2 and fields[0] == name:
+                    plusargs = " ".join(shlex.quote(p) for p in fields[2:])
+                    command = args.top_cmd.format(test=name, seed=fields[1], plusargs=plusargs)
+                    return command, args.top_build_cmd, TOP_PASS
+    return None
+
+
+def execute(command, folder, log_path, timeout):
+    """Exit code of the command, or None when it ran out of time."""
+    with open(log_path, "w") as log:
+        log.write(f"# {command}\n")
+        log.flush()
+        process = subprocess.Popen(
+            shlex.split(command),
+            cwd=folder,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def passed(code, log_path, pass_text):
+    with open(log_path, errors="replace") as log:
+        return code == 0 and pass_text in log.read()
+
+
+def apply(row, folder):
+    """Put the row's fault into the copy; returns a problem or None."""
+    path = os.path.join(folder, row["file"])
+    if not os.path.isfile(path):
+        return f"{row['file']} is gone"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    old = normalize(row["old"])
+    if not (0 < number <= len(lines) and normalize(lines[number - 1]) == old):
+        matches = [i + 1 for i, text in enumerate(lines) if normalize(text) == old]
+        if len(matches) != 1:
+            return f"old text not found at {row['file']}:{number}"
+        number = matches[0]
+    text = lines[number - 1]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return None
+
+
+def run_row(row, args, baseline):
+    started = time.monotonic()
+    folder = os.path.join(args.out, row["id"])
+    log_path = os.path.join(folder, "test.log")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+
+    test = find_test(row["test"], args) if row["test"] != NO_TEST else None
+    if row["test"] == NO_TEST:
+        return "no-test", "no test named", started
+    if test is None:
+        return "no-test", f"unknown test {row['test']}", started
+    if not baseline.get(row["test"], False):
+        return "baseline-fails", f"{row['test']} fails without the fault", started
+
+    shutil.copytree("rtl", os.path.join(folder, "rtl"))
+    for name in os.listdir("."):
+        if name not in ("rtl", "build", ".git") and not name.startswith("."):
+            os.symlink(os.path.abspath(name), os.path.join(folder, name))
+    problem = apply(row, folder)
+    if problem:
+        return "not-applied", problem, started
+
+    command, build_command, pass_text = test
+    code = execute(build_command, folder, os.path.join(folder, "build.log"), args.timeout)
+    if code != 0:
+        return "build-error", os.path.join(folder, "build.log"), started
+    code = execute(command, folder, log_path, args.timeout)
+    if code is None:
+        return "timeout", log_path, started
+    if passed(code, log_path, pass_text):
+        return "survived", log_path, started
+    return "killed", log_path, started
+
+
+def run(args):
+    rows = read_table(args.table)
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if not rows:
+        print("no mutants selected")
+        print("0 passed, 0 failed")
+        return 1
+    os.makedirs(args.out, exist_ok=True)
+
+    # Every test must pass on the unchanged RTL, or a kill proves nothing.
+    baseline = {}
+    for name in sorted({row["test"] for row in rows if row["test"] != NO_TEST}):
+        test = find_test(name, args)
+        if test is None:
+            continue
+        log_path = os.path.join(args.out, f"baseline_{name.replace('/', '_')}.log")
+        code = execute(test[0], ".", log_path, args.timeout)
+        baseline[name] = code is not None and passed(code, log_path, test[2])
+        print(f"baseline {name}: {'PASS' if baseline[name] else 'FAIL'}  {log_path}", flush=True)
+
+    def task(row):
+        try:
+            status, detail, started = run_row(row, args, baseline)
+        except OSError as error:
+            status, detail, started = "error", str(error), time.monotonic()
+        seconds = time.monotonic() - started
+        print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}", flush=True)
+        return row, status, seconds, detail
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(task, rows))
+
+    with open(os.path.join(args.out, "results.tsv"), "w") as handle:
+        handle.write("id\tunit\ttest\tstatus\tseconds\tdetail\n")
+        for row, status, seconds, detail in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\t{seconds:.1f}\t{detail}\n")
+    killed = sum(1 for _, status, _, _ in results if status == "killed")
+    print(f"{killed} passed, {len(results) - killed} failed")
+    return 0 if killed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default=TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = commands.add_parser("draw", help="add rows to the table")
+    draw_parser.add_argument("--control", type=int, default=15)
+    draw_parser.add_argument("--datapath", type=int, default=15)
+    draw_parser.add_argument("--out", default="build/mutants")
+
+    run_parser = commands.add_parser("run", help="run every row against its test")
+    run_parser.add_argument("--out", required=True)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--timeout", type=float, required=True, help="seconds per run")
+    run_parser.add_argument("--units", nargs="*", default=[])
+    run_parser.add_argument("--unit-cmd", required=True)
+    run_parser.add_argument("--top-cmd", required=True)
+    run_parser.add_argument("--unit-build-cmd", required=True)
+    run_parser.add_argument("--top-build-cmd", required=True)
+
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

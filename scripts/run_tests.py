@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+"""Run the unit and top-level tests in parallel and summarize the results."""
+
+import argparse
+import glob
+import os
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+TEST_LISTS = ["dv/tests/testlist.txt", "dv/tests/testlist_perf.txt"]
+KNOWN_ISSUES = "dv/tests/known_issues.txt"
+TOP_LISTS = ["rtl/jl.f", "rtl/jl_sva.f", "dv/tb/tb.f"]
+UNIT_PASS = "PASS"
+TOP_PASS = "TEST PASSED"
+
+
+RUNNING = set()
+
+
+def stop(signum, _frame):
+    """Take the simulations down with the runner."""
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
+class Test:
+    def __init__(self, name, command, log, pass_text, build):
+        self.name = name
+        self.command = command
+        self.log = log
+        self.pass_text = pass_text
+        self.build = build
+        self.result = None
+        self.seconds = 0.0
+
+
+def read_lines(path):
+    """Yield (line number, fields) for every line that is not blank or a comment."""
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip()
+            if text:
+                yield number, text.split()
+
+
+def collect(args, errors):
+    tests = []
+
+    # unit tests
+    for folder in sorted(glob.glob("dv/unit/*/")):
+        unit = os.path.basename(os.path.normpath(folder))
+        files = os.path.join(folder, "files.f")
+        if not os.path.isfile(files):
+            errors.append(f"{folder}: no files.f")
+            continue
+        command = args.unit_cmd.format(files=files)
+        log = os.path.join(args.out, f"unit_{unit}.log")
+        tests.append(Test(f"unit/{unit}", command, log, UNIT_PASS, files))
+
+    # top-level tests
+    for path in TOP_LISTS:
+        if not os.path.isfile(path):
+            errors.append(f"{path}: missing")
+    for path in TEST_LISTS:
+        if not os.path.isfile(path):
+            errors.append(f"{path}: missing")
+            continue
+        count = 0
+        for number, fields in read_lines(path):
+            if len(fields) < 2 or not fields[1].isdigit():
+                errors.append(f"{path}:{number}: expected 'name seed plusargs...'")
+                continue
+            name, seed, plusargs = fields[0], fields[1], fields[2:]
+            command = args.top_cmd.format(
+                test=name, seed=seed, plusargs=" ".join(shlex.quote(p) for p in plusargs)
+            )
+            log = os.path.join(args.out, f"{name}.{seed}.log")
+            build = " ".join(sorted(p for p in plusargs if p.startswith(("+define+", "-"))))
+            tests.append(Test(f"{name} seed={seed}", command, log, TOP_PASS, f"top {build}"))
+            count += 1
+        if count == 0:
+            errors.append(f"{path}: no tests")
+    return tests
+
+
+def read_known_issues(errors):
+    known = {}
+    if not os.path.isfile(KNOWN_ISSUES):
+        return known
+    for number, fields in read_lines(KNOWN_ISSUES):
+        if len(fields) < 2:
+            errors.append(f"{KNOWN_ISSUES}:{number}: a known issue needs a name and a reason")
+            continue
+        known[fields[0]] = " ".join(fields[1:])
+    return known
+
+
+def run(test, timeout):
+    start = time.monotonic()
+    with open(test.log, "w") as log:
+        log.write(f"# {test.command}\n")
+        log.flush()
+        process = subprocess.Popen(
+            shlex.split(test.command),
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        RUNNING.add(process)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+        RUNNING.discard(process)
+    test.seconds = time.monotonic() - start
+    if code is None:
+        test.result = "TIMEOUT"
+        return
+    with open(test.log, errors="replace") as log:
+        text = log.read()
+    passed = code == 0 and test.pass_text in text
+    test.result = "PASS" if passed else f"FAIL(exit {code})" if code else "FAIL"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=float, required=True, help="seconds per test")
+    parser.add_argument("--unit-cmd", required=True, help="command with {files}")
+    parser.add_argument("--top-cmd", required=True, help="command with {test}, {seed}, {plusargs}")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+
+    errors = []
+    tests = collect(args, errors)
+    known = read_known_issues(errors)
+    for problem in errors:
+        print(f"ERROR {problem}")
+
+    # The first test of each build runs alone, so that the others find the
+    # build in the cache instead of compiling it side by side.
+    lock = threading.Lock()
+    output = []
+
+    def finish(test):
+        key = test.name.split()[0]
+        status = test.result
+        if key in known and status != "PASS":
+            status = "KNOWN"
+        line = f"{status:<14} {test.name:<40} {test.seconds:7.1f}s  {test.log}"
+        if status == "KNOWN":
+            line += f"  ({known[key]})"
+        with lock:
+            print(line, flush=True)
+            output.append((test, status))
+
+    groups = {}
+    for test in tests:
+        groups.setdefault(test.build, []).append(test)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+
+        def task(test):
+            try:
+                run(test, args.timeout)
+            except OSError as error:
+                test.result = "FAIL"
+                with open(test.log, "a") as log:
+                    log.write(f"{error}\n")
+            finish(test)
+
+        def first_done(rest):
+            def submit(_):
+                for test in rest:
+                    pool.submit(task, test)
+
+            return submit
+
+        pending = []
+        for group in groups.values():
+            future = pool.submit(task, group[0])
+            future.add_done_callback(first_done(group[1:]))
+            pending.append(future)
+        for future in pending:
+            future.result()
+        while len(output) < len(tests):
+            time.sleep(0.2)
+
+    passed = sum(1 for _, status in output if status == "PASS")
+    known_failed = sum(1 for _, status in output if status == "KNOWN")
+    failed = len(output) - passed - known_failed
+    now_passing = [t.name for t, s in output if s == "PASS" and t.name.split()[0] in known]
+    for name in now_passing:
+        print(f"note: {name} passes but is listed as a known issue")
+    if known_failed:
+        print(f"known failures: {known_failed}")
+    print(f"{passed} passed, {failed + len(errors)} failed")
+    if failed or errors or not output:
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,34 @@
+# Juneau-LPM layout in ASAP7 at reduced sizes
+
+export PLATFORM = asap7
+export DESIGN_NAME = jl_top
+export DESIGN_NICKNAME = jl_top
+export SDC_FILE = $(dir $(DESIGN_CONFIG))jl_top.sdc
+
+# reduced sizes
+# The layout keeps every unit and shrinks the tables to 1,024 index entries
+# per family (IDX_AW 10), 256 filter words per bank (BF_WORD_AW 8) and 256
+# buckets per hash-table bank (HT_BUCKET_AW 8). Every RAM is then still over
+# 4,096 bits and is built from fakeram7_256x32 macros. The full-size design is
+# synthesized and timed on its own.
+export VERILOG_TOP_PARAMS = IDX_AW 10 BF_WORD_AW 8 HT_BUCKET_AW 8
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
