@@ -54,7 +54,7 @@ elab:
 test:
 	mkdir -p $(BUILD)/test
 	$(PYTHON) scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --unit-cmd '$(SIM_UNIT_CMD)' --top-cmd '$(SIM_TOP_CMD)'
+	  --unit-cmd '$(SIM_UNIT_CMD)' --top-cmd '$(SIM_TOP_CMD)' --random-start '$(SIM_RANDOM_START)'
 
 # synthesis settings, read by the synthesis script
 export SYNTH_TOP = $(TOP)

@@ -80,6 +80,9 @@ def collect(args, errors):
                 errors.append(f"{path}:{number}: expected 'name seed plusargs...'")
                 continue
             name, seed, plusargs = fields[0], fields[1], fields[2:]
+            if "random-start" in plusargs:
+                plusargs = [p for p in plusargs if p != "random-start"]
+                plusargs += shlex.split(args.random_start.format(seed=seed))
             command = args.top_cmd.format(
                 test=name, seed=seed, plusargs=" ".join(shlex.quote(p) for p in plusargs)
             )
@@ -141,6 +144,7 @@ def main():
     parser.add_argument("--timeout", type=float, required=True, help="seconds per test")
     parser.add_argument("--unit-cmd", required=True, help="command with {files}")
     parser.add_argument("--top-cmd", required=True, help="command with {test}, {seed}, {plusargs}")
+    parser.add_argument("--random-start", default="", help="options for a random start state, with {seed}")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     signal.signal(signal.SIGTERM, stop)
