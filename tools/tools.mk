@@ -17,6 +17,8 @@ TOOL_VERSIONS = $(SIM) --version; $(SYN) --version; laypnr -version; $(LEC) --ve
 SIM_UNIT_CMD = $(SIM) sim --cache $(SIM_CACHE) -f {files} --top tb --seed 1
 SIM_TOP_CMD = $(SIM) sim --cache $(SIM_CACHE) -f $(RTL_LIST) -f $(SVA_LIST) -f $(TB_LIST) \
   --top tb --seed {seed} +TEST={test} {plusargs}
+# random start state of every register and RAM in the design
+SIM_RANDOM_START = --two-state=random:{seed} --two-state-module $(TOP)
 SIM_UNIT_BUILD_CMD = $(SIM) elab -f {files} --top tb
 SIM_TOP_BUILD_CMD = $(SIM) elab -f $(RTL_LIST) -f $(SVA_LIST) -f $(TB_LIST) --top tb
 
