@@ -69,6 +69,15 @@ flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 libraries under FLOW_HOME" >&2; exit 1; }
 
+# performance targets at full size, outside CI
+PERF_TIMEOUT ?= 36000
+
+perf:
+	mkdir -p $(BUILD)/perf
+	$(PYTHON) scripts/run_tests.py --out $(BUILD)/perf --jobs $(JOBS) --timeout $(PERF_TIMEOUT) \
+	  --lists dv/tests/testlist_perf_full.txt --no-unit \
+	  --unit-cmd '$(SIM_UNIT_CMD)' --top-cmd '$(SIM_TOP_CMD)' --random-start '$(SIM_RANDOM_START)'
+
 # synthesis at full size
 synth: export SYNTH_UNITS = $(UNITS)
 synth: export SYNTH_OUT = $(BUILD)/synth

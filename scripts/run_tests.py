@@ -56,7 +56,7 @@ def collect(args, errors):
     tests = []
 
     # unit tests
-    for folder in sorted(glob.glob("dv/unit/*/")):
+    for folder in [] if args.no_unit else sorted(glob.glob("dv/unit/*/")):
         unit = os.path.basename(os.path.normpath(folder))
         files = os.path.join(folder, "files.f")
         if not os.path.isfile(files):
@@ -70,7 +70,7 @@ def collect(args, errors):
     for path in TOP_LISTS:
         if not os.path.isfile(path):
             errors.append(f"{path}: missing")
-    for path in TEST_LISTS:
+    for path in args.lists:
         if not os.path.isfile(path):
             errors.append(f"{path}: missing")
             continue
@@ -144,6 +144,8 @@ def main():
     parser.add_argument("--timeout", type=float, required=True, help="seconds per test")
     parser.add_argument("--unit-cmd", required=True, help="command with {files}")
     parser.add_argument("--top-cmd", required=True, help="command with {test}, {seed}, {plusargs}")
+    parser.add_argument("--lists", nargs="+", default=TEST_LISTS, help="top-level test lists")
+    parser.add_argument("--no-unit", action="store_true", help="leave out the unit tests")
     parser.add_argument("--random-start", default="", help="options for a random start state, with {seed}")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
