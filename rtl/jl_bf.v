@@ -297,7 +297,13 @@ module jl_bf #(
   end
 
   // banks
+  wire [                  NANS-1:0] bf_read_valid;
+  wire [            NANS*RA_AW-1:0] bf_read_id;
+  wire [           NANS*RANK_W-1:0] bf_read_len;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                  NANS-1:0] bf_ans_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                  NANS-1:0] bf_ans_pos;
   wire [            NANS*RA_AW-1:0] bf_ans_id;
   wire [           NANS*RANK_W-1:0] bf_ans_len;
@@ -321,33 +327,36 @@ module jl_bf #(
           .BF_WORD_AW(BF_WORD_AW),
           .RA_AW     (RA_AW)
       ) u_queue (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid   (bf_stg_valid[gb*2+:2]),
-          .in_word    (bf_stg_word[gb*2*BF_WORD_AW+:2*BF_WORD_AW]),
-          .in_bits    (bf_stg_bits[gb*2*BITS_W+:2*BITS_W]),
-          .in_id      (bf_stg_id[gb*2*RA_AW+:2*RA_AW]),
-          .in_len     (bf_stg_len[gb*2*RANK_W+:2*RANK_W]),
-          .wr_req     (bf_wr_active && (upd_bf_wr_bank == gb)),
-          .wr_urgent  (bf_wr_urgent),
-          .wr_word    (upd_bf_wr_word),
-          .wr_data    (upd_bf_wr_data),
-          .wr_claim   (bf_wr_claim[gb]),
-          .init_go    (bf_init_go),
-          .init_addr  (bf_init_addr_q),
-          .ram_en_q   (ram_en),
-          .ram_we_q   (ram_we),
-          .ram_addr_q (ram_addr),
-          .ram_wdata_q(ram_wdata),
-          .ram_rdata  (ram_rdata),
-          .ans_valid_q(bf_ans_valid[gb*QDEPTH+:QDEPTH]),
-          .ans_pos_q  (bf_ans_pos[gb*QDEPTH+:QDEPTH]),
-          .ans_id_q   (bf_ans_id[gb*QDEPTH*RA_AW+:QDEPTH*RA_AW]),
-          .ans_len_q  (bf_ans_len[gb*QDEPTH*RANK_W+:QDEPTH*RANK_W]),
-          .freed_q    (bf_freed[gb*4+:4]),
-          .perr_q     (bf_perr[gb]),
-          .perr_word_q(bf_perr_word[gb*BF_WORD_AW+:BF_WORD_AW]),
-          .occupied   (bf_occupied[gb*QDEPTH+:QDEPTH])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid    (bf_stg_valid[gb*2+:2]),
+          .in_word     (bf_stg_word[gb*2*BF_WORD_AW+:2*BF_WORD_AW]),
+          .in_bits     (bf_stg_bits[gb*2*BITS_W+:2*BITS_W]),
+          .in_id       (bf_stg_id[gb*2*RA_AW+:2*RA_AW]),
+          .in_len      (bf_stg_len[gb*2*RANK_W+:2*RANK_W]),
+          .wr_req      (bf_wr_active && (upd_bf_wr_bank == gb)),
+          .wr_urgent   (bf_wr_urgent),
+          .wr_word     (upd_bf_wr_word),
+          .wr_data     (upd_bf_wr_data),
+          .wr_claim    (bf_wr_claim[gb]),
+          .init_go     (bf_init_go),
+          .init_addr   (bf_init_addr_q),
+          .ram_en      (ram_en),
+          .ram_we      (ram_we),
+          .ram_addr    (ram_addr),
+          .ram_wdata   (ram_wdata),
+          .ram_rdata   (ram_rdata),
+          .read_valid_b(bf_read_valid[gb*QDEPTH+:QDEPTH]),
+          .read_id_b   (bf_read_id[gb*QDEPTH*RA_AW+:QDEPTH*RA_AW]),
+          .read_len_b  (bf_read_len[gb*QDEPTH*RANK_W+:QDEPTH*RANK_W]),
+          .ans_valid_q (bf_ans_valid[gb*QDEPTH+:QDEPTH]),
+          .ans_pos_q   (bf_ans_pos[gb*QDEPTH+:QDEPTH]),
+          .ans_id_q    (bf_ans_id[gb*QDEPTH*RA_AW+:QDEPTH*RA_AW]),
+          .ans_len_q   (bf_ans_len[gb*QDEPTH*RANK_W+:QDEPTH*RANK_W]),
+          .freed_q     (bf_freed[gb*4+:4]),
+          .perr_q      (bf_perr[gb]),
+          .perr_word_q (bf_perr_word[gb*BF_WORD_AW+:BF_WORD_AW]),
+          .occupied    (bf_occupied[gb*QDEPTH+:QDEPTH])
       );
 
       jl_ram_sp #(
@@ -392,7 +401,9 @@ module jl_bf #(
       .alloc_mask_count   (bf_head[REC_CTX+CX_MCNT+:6]),
       .alloc_ready        (bf_ra_ready),
       .alloc_id           (bf_ra_id),
-      .ans_valid          (bf_ans_valid),
+      .read_valid         (bf_read_valid),
+      .read_id            (bf_read_id),
+      .read_len           (bf_read_len),
       .ans_pos            (bf_ans_pos),
       .ans_id             (bf_ans_id),
       .ans_len            (bf_ans_len),

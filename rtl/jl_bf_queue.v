@@ -4,7 +4,9 @@
 // incoming query for that word leaves the queue with it as one group. The
 // group travels beside the read, and the word answers every query in it as
 // it leaves the RAM. An engine write takes the RAM cycle when no
-// query waits, or at once when it is urgent.
+// query waits, or at once when it is urgent. The RAM is driven straight from
+// the pick, so a query that finds the queue empty is read in the cycle it
+// arrives.
 module jl_bf_queue #(
     parameter BF_WORD_AW = 12,
     parameter RA_AW = 4
@@ -27,11 +29,15 @@ module jl_bf_queue #(
     input wire                  init_go,
     input wire [BF_WORD_AW-1:0] init_addr,
 
-    output reg                   ram_en_q,
-    output reg                   ram_we_q,
-    output reg  [BF_WORD_AW-1:0] ram_addr_q,
-    output reg  [          64:0] ram_wdata_q,
+    output wire                  ram_en,
+    output wire                  ram_we,
+    output reg  [BF_WORD_AW-1:0] ram_addr,
+    output reg  [          64:0] ram_wdata,
     input  wire [          64:0] ram_rdata,
+
+    output wire [          7:0] read_valid_b,
+    output wire [(8*RA_AW)-1:0] read_id_b,
+    output wire [    (8*6)-1:0] read_len_b,
 
     output reg  [           7:0] ans_valid_q,
     output reg  [           7:0] ans_pos_q,
@@ -64,14 +70,10 @@ module jl_bf_queue #(
   reg     [       DEPTH*RA_AW-1:0] qu_id_q;
   reg     [       DEPTH*LEN_W-1:0] qu_len_q;
 
-  // groups beside the read: a in the RAM cycle, b at the RAM output
-  reg     [             DEPTH-1:0] qu_grp_valid_a_q;
+  // group beside the read, at the RAM output
   reg     [             DEPTH-1:0] qu_grp_valid_b_q;
-  reg     [      DEPTH*BITS_W-1:0] qu_grp_bits_a_q;
   reg     [DEPTH*JL_BF_WORD_W-1:0] qu_grp_mask_b_q;
-  reg     [       DEPTH*RA_AW-1:0] qu_grp_id_a_q;
   reg     [       DEPTH*RA_AW-1:0] qu_grp_id_b_q;
-  reg     [       DEPTH*LEN_W-1:0] qu_grp_len_a_q;
   reg     [       DEPTH*LEN_W-1:0] qu_grp_len_b_q;
   reg                              qu_rd_b_q;
   reg     [        BF_WORD_AW-1:0] qu_word_b_q;
@@ -84,7 +86,6 @@ module jl_bf_queue #(
   reg     [             DEPTH-1:0] qu_slot1;
   reg                              qu_seen;
   reg     [             DEPTH-1:0] qu_grp_valid;
-  reg     [      DEPTH*BITS_W-1:0] qu_grp_bits;
   reg     [       DEPTH*RA_AW-1:0] qu_grp_id;
   reg     [       DEPTH*LEN_W-1:0] qu_grp_len;
   reg     [             DEPTH-1:0] qu_valid_next;
@@ -96,7 +97,8 @@ module jl_bf_queue #(
   reg     [             DEPTH-1:0] qu_pos;
   reg                              qu_bad;
   reg     [DEPTH*JL_BF_WORD_W-1:0] qu_grp_mask;
-  reg     [       JL_BF_BIT_W-1:0] qu_bit;
+  reg     [DEPTH*JL_BF_WORD_W-1:0] qu_mask;
+  reg     [    2*JL_BF_WORD_W-1:0] qu_in_mask;
 
   wire                             qu_any_queued;
   wire                             qu_any_cand;
@@ -107,8 +109,13 @@ module jl_bf_queue #(
   assign qu_any_cand = qu_any_queued || in_valid[0];
   assign wr_claim = wr_req && !init_go && (!qu_any_cand || wr_urgent);
   assign qu_read = qu_any_cand && !wr_claim && !init_go;
+  assign ram_en = init_go || wr_claim || qu_read;
+  assign ram_we = init_go || wr_claim;
   assign occupied = qu_valid_q;
   assign qu_bits_b = ram_rdata[JL_BF_WORD_W-1:0];
+  assign read_valid_b = qu_grp_valid_b_q;
+  assign read_id_b = qu_grp_id_b_q;
+  assign read_len_b = qu_grp_len_b_q;
 
   // word to read: the oldest queued query, else the first incoming one
   always @* begin
@@ -179,16 +186,13 @@ module jl_bf_queue #(
     end
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (qu_slot0[i]) begin
-        qu_grp_bits[i*BITS_W+:BITS_W] = in_bits[0+:BITS_W];
-        qu_grp_id[i*RA_AW+:RA_AW] = in_id[0+:RA_AW];
+        qu_grp_id[i*RA_AW+:RA_AW]  = in_id[0+:RA_AW];
         qu_grp_len[i*LEN_W+:LEN_W] = in_len[0+:LEN_W];
       end else if (qu_slot1[i]) begin
-        qu_grp_bits[i*BITS_W+:BITS_W] = in_bits[BITS_W+:BITS_W];
-        qu_grp_id[i*RA_AW+:RA_AW] = in_id[RA_AW+:RA_AW];
+        qu_grp_id[i*RA_AW+:RA_AW]  = in_id[RA_AW+:RA_AW];
         qu_grp_len[i*LEN_W+:LEN_W] = in_len[LEN_W+:LEN_W];
       end else begin
-        qu_grp_bits[i*BITS_W+:BITS_W] = qu_bits_q[i*BITS_W+:BITS_W];
-        qu_grp_id[i*RA_AW+:RA_AW] = qu_id_q[i*RA_AW+:RA_AW];
+        qu_grp_id[i*RA_AW+:RA_AW]  = qu_id_q[i*RA_AW+:RA_AW];
         qu_grp_len[i*LEN_W+:LEN_W] = qu_len_q[i*LEN_W+:LEN_W];
       end
     end
@@ -216,14 +220,33 @@ module jl_bf_queue #(
   end
 
   // bit masks of the group, decoded in the RAM cycle so that each bit of
-  // the read word drives one gate per entry at the RAM output
+  // the read word drives one gate per entry at the RAM output. Queued and
+  // incoming queries are decoded apart and selected after, which keeps the
+  // decode off the free-slot path.
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      qu_grp_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = {JL_BF_WORD_W{1'b0}};
+      qu_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = {JL_BF_WORD_W{1'b0}};
       for (k = 0; k < JL_BF_K; k = k + 1) begin
-        qu_bit = qu_grp_bits_a_q[i*BITS_W+k*JL_BF_BIT_W+:JL_BF_BIT_W];
-        qu_grp_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = qu_grp_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] |
-            ({{(JL_BF_WORD_W - 1) {1'b0}}, 1'b1} << qu_bit);
+        qu_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = qu_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] |
+            ({{(JL_BF_WORD_W - 1) {1'b0}}, 1'b1} <<
+             qu_bits_q[i*BITS_W+k*JL_BF_BIT_W+:JL_BF_BIT_W]);
+      end
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      qu_in_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = {JL_BF_WORD_W{1'b0}};
+      for (k = 0; k < JL_BF_K; k = k + 1) begin
+        qu_in_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = qu_in_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] |
+            ({{(JL_BF_WORD_W - 1) {1'b0}}, 1'b1} <<
+             in_bits[i*BITS_W+k*JL_BF_BIT_W+:JL_BF_BIT_W]);
+      end
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (qu_slot0[i]) begin
+        qu_grp_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = qu_in_mask[0+:JL_BF_WORD_W];
+      end else if (qu_slot1[i]) begin
+        qu_grp_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = qu_in_mask[JL_BF_WORD_W+:JL_BF_WORD_W];
+      end else begin
+        qu_grp_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W] = qu_mask[i*JL_BF_WORD_W+:JL_BF_WORD_W];
       end
     end
   end
@@ -242,10 +265,7 @@ module jl_bf_queue #(
     if (!rst_n) begin
       qu_valid_q       <= {DEPTH{1'b0}};
       qu_age_q         <= {(DEPTH * DEPTH) {1'b0}};
-      ram_en_q         <= 1'b0;
-      ram_we_q         <= 1'b0;
       qu_rd_b_q        <= 1'b0;
-      qu_grp_valid_a_q <= {DEPTH{1'b0}};
       qu_grp_valid_b_q <= {DEPTH{1'b0}};
       ans_valid_q      <= {DEPTH{1'b0}};
       ans_pos_q        <= {DEPTH{1'b0}};
@@ -254,11 +274,8 @@ module jl_bf_queue #(
     end else begin
       qu_valid_q       <= qu_valid_next;
       qu_age_q         <= qu_age_next;
-      ram_en_q         <= init_go || wr_claim || qu_read;
-      ram_we_q         <= init_go || wr_claim;
-      qu_rd_b_q        <= ram_en_q && !ram_we_q;
-      qu_grp_valid_a_q <= qu_grp_valid;
-      qu_grp_valid_b_q <= qu_grp_valid_a_q;
+      qu_rd_b_q        <= qu_read;
+      qu_grp_valid_b_q <= qu_grp_valid;
       ans_valid_q      <= qu_grp_valid_b_q;
       ans_pos_q        <= qu_pos;
       freed_q          <= qu_leave_count;
@@ -266,25 +283,27 @@ module jl_bf_queue #(
     end
   end
 
+  // RAM port
+  always @* begin
+    if (init_go) begin
+      ram_addr  = init_addr;
+      ram_wdata = {(JL_BF_WORD_W + 1) {1'b0}};
+    end else if (wr_claim) begin
+      ram_addr  = wr_word;
+      ram_wdata = {^wr_data, wr_data};
+    end else begin
+      ram_addr  = qu_pick_word;
+      ram_wdata = {^wr_data, wr_data};
+    end
+  end
+
   // data registers
   always @(posedge clk) begin
-    if (init_go) begin
-      ram_addr_q  <= init_addr;
-      ram_wdata_q <= {(JL_BF_WORD_W + 1) {1'b0}};
-    end else if (wr_claim) begin
-      ram_addr_q  <= wr_word;
-      ram_wdata_q <= {^wr_data, wr_data};
-    end else begin
-      ram_addr_q <= qu_pick_word;
-    end
-    qu_word_b_q     <= ram_addr_q;
+    qu_word_b_q     <= ram_addr;
     perr_word_q     <= qu_word_b_q;
-    qu_grp_bits_a_q <= qu_grp_bits;
     qu_grp_mask_b_q <= qu_grp_mask;
-    qu_grp_id_a_q   <= qu_grp_id;
-    qu_grp_id_b_q   <= qu_grp_id_a_q;
-    qu_grp_len_a_q  <= qu_grp_len;
-    qu_grp_len_b_q  <= qu_grp_len_a_q;
+    qu_grp_id_b_q   <= qu_grp_id;
+    qu_grp_len_b_q  <= qu_grp_len;
     ans_id_q        <= qu_grp_id_b_q;
     ans_len_q       <= qu_grp_len_b_q;
     for (i = 0; i < DEPTH; i = i + 1) begin

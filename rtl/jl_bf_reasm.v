@@ -2,6 +2,9 @@
 // holds a pending and a positive bit per candidate length. The oldest entry
 // is released once it has no pending length: to the probe unit if any length
 // was positive, else straight to the reorder buffer with the index answer.
+// A pending bit clears when its word leaves the RAM, a cycle ahead of the
+// test result, so the oldest entry can be released in the cycle its last
+// results arrive, with those results merged into its positive set.
 module jl_bf_reasm #(
     parameter RA_AW = 4
 ) (
@@ -21,7 +24,10 @@ module jl_bf_reasm #(
     output wire             alloc_ready,
     output wire [RA_AW-1:0] alloc_id,
 
-    input wire [          255:0] ans_valid,
+    input wire [          255:0] read_valid,
+    input wire [(256*RA_AW)-1:0] read_id,
+    input wire [    (256*6)-1:0] read_len,
+
     input wire [          255:0] ans_pos,
     input wire [(256*RA_AW)-1:0] ans_id,
     input wire [    (256*6)-1:0] ans_len,
@@ -79,7 +85,7 @@ module jl_bf_reasm #(
   reg     [           RA_AW:0] ra_tail_q;
   reg     [DEPTH*JL_NLONG-1:0] ra_pend_q;
   reg     [DEPTH*JL_NLONG-1:0] ra_pos_q;
-  reg     [          CX_W-1:0] ra_ctx_q       [0:DEPTH-1];
+  reg     [          CX_W-1:0] ra_ctx_q         [0:DEPTH-1];
 
   reg     [DEPTH*JL_NLONG-1:0] ra_clear;
   reg     [DEPTH*JL_NLONG-1:0] ra_set;
@@ -89,12 +95,16 @@ module jl_bf_reasm #(
   reg     [ DEPTH*LSTRIDE-1:0] ra_set_wide;
   reg     [       LSTRIDE-1:0] ra_len_dec;
   reg     [         DEPTH-1:0] ra_id_dec;
+  reg     [       LSTRIDE-1:0] ra_head_set_wide;
+  reg                          ra_head_hit;
+  reg                          ra_head_any_set;
 
   wire    [         RA_AW-1:0] ra_head;
   wire    [         RA_AW-1:0] ra_tail;
   wire                         ra_empty;
   wire    [      JL_NLONG-1:0] ra_head_pend;
   wire    [      JL_NLONG-1:0] ra_head_pos;
+  wire    [      JL_NLONG-1:0] ra_head_pos_q;
   wire    [          CX_W-1:0] ra_head_ctx;
   wire                         ra_release;
   wire                         ra_to_prb;
@@ -119,10 +129,11 @@ module jl_bf_reasm #(
   assign alloc_id = ra_tail;
 
   assign ra_head_pend = ra_pend_q[ra_head*JL_NLONG+:JL_NLONG];
-  assign ra_head_pos = ra_pos_q[ra_head*JL_NLONG+:JL_NLONG];
+  assign ra_head_pos_q = ra_pos_q[ra_head*JL_NLONG+:JL_NLONG];
+  assign ra_head_pos = ra_head_pos_q | ra_head_set_wide[JL_NLONG-1:0];
   assign ra_head_ctx = ra_ctx_q[ra_head];
   assign ra_release = !ra_empty && (ra_head_pend == {JL_NLONG{1'b0}});
-  assign ra_to_prb = (ra_head_pos != {JL_NLONG{1'b0}});
+  assign ra_to_prb = (ra_head_pos_q != {JL_NLONG{1'b0}}) || ra_head_any_set;
 
   assign ra_alloc_ctx = {
     alloc_mask_count,
@@ -135,16 +146,20 @@ module jl_bf_reasm #(
     alloc_slot
   };
 
-  // answers from every bank, decoded over a stride of 64 lengths
+  // reads and answers from every bank, decoded over a stride of 64 lengths
   always @* begin
     ra_clear_wide = {(DEPTH * LSTRIDE) {1'b0}};
     ra_set_wide   = {(DEPTH * LSTRIDE) {1'b0}};
     for (a = 0; a < NANS; a = a + 1) begin
+      ra_len_dec = {{(LSTRIDE - 1) {1'b0}}, 1'b1} << read_len[a*LEN_W+:LEN_W];
+      ra_id_dec  = {{(DEPTH - 1) {1'b0}}, 1'b1} << read_id[a*RA_AW+:RA_AW];
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        ra_clear_wide[e*LSTRIDE+:LSTRIDE] = ra_clear_wide[e*LSTRIDE+:LSTRIDE] |
+            (ra_len_dec & {LSTRIDE{read_valid[a] && ra_id_dec[e]}});
+      end
       ra_len_dec = {{(LSTRIDE - 1) {1'b0}}, 1'b1} << ans_len[a*LEN_W+:LEN_W];
       ra_id_dec  = {{(DEPTH - 1) {1'b0}}, 1'b1} << ans_id[a*RA_AW+:RA_AW];
       for (e = 0; e < DEPTH; e = e + 1) begin
-        ra_clear_wide[e*LSTRIDE+:LSTRIDE] = ra_clear_wide[e*LSTRIDE+:LSTRIDE] |
-            (ra_len_dec & {LSTRIDE{ans_valid[a] && ra_id_dec[e]}});
         ra_set_wide[e*LSTRIDE+:LSTRIDE] = ra_set_wide[e*LSTRIDE+:LSTRIDE] |
             (ra_len_dec & {LSTRIDE{ans_pos[a] && ra_id_dec[e]}});
       end
@@ -158,6 +173,19 @@ module jl_bf_reasm #(
     if (alloc_valid) begin
       ra_pend_next[ra_tail*JL_NLONG+:JL_NLONG] = alloc_mask;
       ra_pos_next[ra_tail*JL_NLONG+:JL_NLONG]  = {JL_NLONG{1'b0}};
+    end
+  end
+
+  // positive answers for the oldest entry in this cycle, compared against the
+  // head directly to keep the full decode off the release path
+  always @* begin
+    ra_head_set_wide = {LSTRIDE{1'b0}};
+    ra_head_any_set  = 1'b0;
+    for (a = 0; a < NANS; a = a + 1) begin
+      ra_head_hit = ans_pos[a] && (ans_id[a*RA_AW+:RA_AW] == ra_head);
+      ra_head_any_set = ra_head_any_set || ra_head_hit;
+      ra_head_set_wide = ra_head_set_wide |
+          (({{(LSTRIDE - 1) {1'b0}}, 1'b1} << ans_len[a*LEN_W+:LEN_W]) & {LSTRIDE{ra_head_hit}});
     end
   end
 
@@ -221,7 +249,7 @@ module jl_bf_reasm #(
       rob_nh_q   <= {JL_NH_W{1'b0}};
       rob_len_q  <= {JL_LEN_W{1'b0}};
     end
-    ra_rel_pos_q  <= ra_to_prb ? ra_head_pos : {JL_NLONG{1'b0}};
+    ra_rel_pos_q  <= ra_head_pos;
     ra_rel_mcnt_q <= ra_head_ctx[CX_MCNT+:6];
   end
 

@@ -3,7 +3,8 @@
 // head slot is tracked in binary and one-hot form, so the ready check and the
 // response mux are AND-OR trees rather than binary mux trees. A filled head
 // slot is formed into the response and handed to a skid buffer whose
-// registered ready keeps m_rsp_tready out of the release path.
+// registered ready keeps m_rsp_tready out of the release path. A result for
+// the head slot goes to the skid buffer in the cycle it arrives.
 module jl_rob (
     input wire clk,
     input wire rst_n,
@@ -58,51 +59,62 @@ module jl_rob (
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  integer                 i;
+  integer                   i;
 
   // slot state
-  reg     [ JL_SLOTS-1:0] rob_alloc_q;
-  reg     [ JL_SLOTS-1:0] rob_pending_q;
-  reg     [ JL_TAG_W-1:0] rob_tag_q          [0:JL_SLOTS-1];
-  reg     [ JL_SLOTS-1:0] rob_family_q;
-  reg     [JL_KIND_W-1:0] rob_kind_q         [0:JL_SLOTS-1];
-  reg     [  JL_NH_W-1:0] rob_nh_q           [0:JL_SLOTS-1];
-  reg     [ JL_LEN_W-1:0] rob_len_q          [0:JL_SLOTS-1];
+  reg     [   JL_SLOTS-1:0] rob_alloc_q;
+  reg     [   JL_SLOTS-1:0] rob_pending_q;
+  reg     [   JL_TAG_W-1:0] rob_tag_q          [0:JL_SLOTS-1];
+  reg     [   JL_SLOTS-1:0] rob_family_q;
+  reg     [  JL_KIND_W-1:0] rob_kind_q         [0:JL_SLOTS-1];
+  reg     [    JL_NH_W-1:0] rob_nh_q           [0:JL_SLOTS-1];
+  reg     [   JL_LEN_W-1:0] rob_len_q          [0:JL_SLOTS-1];
 
   // head
-  reg     [JL_SLOT_W-1:0] rob_head_q;
-  reg     [ JL_SLOTS-1:0] rob_head_onehot_q;
+  reg     [  JL_SLOT_W-1:0] rob_head_q;
+  reg     [   JL_SLOTS-1:0] rob_head_onehot_q;
 
   // head read-out
-  wire                    rob_head_ready;
-  reg     [ JL_TAG_W-1:0] rob_head_tag;
-  reg                     rob_head_family;
-  reg     [JL_KIND_W-1:0] rob_head_kind;
-  reg     [  JL_NH_W-1:0] rob_head_nh;
-  reg     [ JL_LEN_W-1:0] rob_head_len;
+  wire                      rob_head_ready;
+  wire                      rob_head_filled;
+  wire                      rob_head_bf;
+  wire                      rob_head_prb0;
+  wire                      rob_head_prb1;
+  wire                      rob_head_arrive;
+  reg     [   JL_TAG_W-1:0] rob_head_tag;
+  reg                       rob_head_family;
+  reg     [  JL_KIND_W-1:0] rob_head_kind;
+  reg     [    JL_NH_W-1:0] rob_head_nh;
+  reg     [   JL_LEN_W-1:0] rob_head_len;
 
   // response formation
-  wire                    rob_rsp_match;
-  wire                    rob_rsp_error;
-  wire    [  JL_NH_W-1:0] rob_rsp_default_nh;
-  wire    [  JL_NH_W-1:0] rob_rsp_nh;
-  wire    [ JL_LEN_W-1:0] rob_rsp_len;
-  wire    [ JL_RSP_W-1:0] rob_rsp_data;
-  wire                    rob_skid_ready;
-  wire                    rob_take;
+  wire    [            3:0] rob_src_sel;
+  wire    [4*JL_KIND_W-1:0] rob_src_kind;
+  wire    [  4*JL_NH_W-1:0] rob_src_nh;
+  wire    [ 4*JL_LEN_W-1:0] rob_src_len;
+  reg                       rob_src_match;
+  reg                       rob_src_error;
+  reg                       rob_rsp_match;
+  reg                       rob_rsp_error;
+  wire    [    JL_NH_W-1:0] rob_rsp_default_nh;
+  reg     [    JL_NH_W-1:0] rob_rsp_nh;
+  reg     [   JL_LEN_W-1:0] rob_rsp_len;
+  wire    [   JL_RSP_W-1:0] rob_rsp_data;
+  wire                      rob_skid_ready;
+  wire                      rob_take;
 
   // result decode
-  reg     [ JL_SLOTS-1:0] rob_wr_bf;
-  reg     [ JL_SLOTS-1:0] rob_wr_prb0;
-  reg     [ JL_SLOTS-1:0] rob_wr_prb1;
-  wire    [ JL_SLOTS-1:0] rob_wr_any;
-  reg     [ JL_SLOTS-1:0] rob_alloc_dec;
+  reg     [   JL_SLOTS-1:0] rob_wr_bf;
+  reg     [   JL_SLOTS-1:0] rob_wr_prb0;
+  reg     [   JL_SLOTS-1:0] rob_wr_prb1;
+  wire    [   JL_SLOTS-1:0] rob_wr_any;
+  reg     [   JL_SLOTS-1:0] rob_alloc_dec;
 
   // accepted response fields
-  wire                    rob_out_fire;
-  wire                    rob_out_match;
-  wire                    rob_out_error;
-  wire    [ JL_LEN_W-1:0] rob_out_len;
+  wire                      rob_out_fire;
+  wire                      rob_out_match;
+  wire                      rob_out_error;
+  wire    [   JL_LEN_W-1:0] rob_out_len;
 
   always @(*) begin
     for (i = 0; i < JL_SLOTS; i = i + 1) begin
@@ -161,7 +173,14 @@ module jl_rob (
   end
 
   // head read-out
-  assign rob_head_ready = |(rob_head_onehot_q & rob_alloc_q & ~rob_pending_q);
+  assign rob_head_filled = |(rob_head_onehot_q & rob_alloc_q & ~rob_pending_q);
+
+  // result for the head slot arriving this cycle
+  assign rob_head_bf = bf_rob_valid && (bf_rob_slot == rob_head_q);
+  assign rob_head_prb0 = prb_rob0_valid && (prb_rob0_slot == rob_head_q);
+  assign rob_head_prb1 = prb_rob1_valid && (prb_rob1_slot == rob_head_q);
+  assign rob_head_arrive = rob_head_bf || rob_head_prb0 || rob_head_prb1;
+  assign rob_head_ready = rob_head_filled || rob_head_arrive;
 
   always @(*) begin
     rob_head_tag    = {JL_TAG_W{1'b0}};
@@ -179,11 +198,33 @@ module jl_rob (
   end
 
   // response formation
-  assign rob_rsp_match = (rob_head_kind == JL_KIND_MATCH);
-  assign rob_rsp_error = !rob_rsp_match && (rob_head_kind != JL_KIND_DEFAULT);
+  // The result is decoded per source (stored head, then the three ports)
+  // and the sources are merged last, so a port result reaches the skid
+  // buffer through a few gates. The ports never name the same slot, so at
+  // most one source is selected.
+  assign rob_src_sel = {rob_head_prb1, rob_head_prb0, rob_head_bf, !rob_head_arrive};
+  assign rob_src_kind = {prb_rob1_kind, prb_rob0_kind, bf_rob_kind, rob_head_kind};
+  assign rob_src_nh = {prb_rob1_nh, prb_rob0_nh, bf_rob_nh, rob_head_nh};
+  assign rob_src_len = {prb_rob1_len, prb_rob0_len, bf_rob_len, rob_head_len};
   assign rob_rsp_default_nh = rob_head_family ? csr_default_nh_v6 : csr_default_nh_v4;
-  assign rob_rsp_nh = rob_rsp_match ? rob_head_nh : rob_rsp_default_nh;
-  assign rob_rsp_len = rob_rsp_match ? rob_head_len : {JL_LEN_W{1'b0}};
+
+  always @(*) begin
+    rob_rsp_match = 1'b0;
+    rob_rsp_error = 1'b0;
+    rob_rsp_nh    = {JL_NH_W{1'b0}};
+    rob_rsp_len   = {JL_LEN_W{1'b0}};
+    for (i = 0; i < 4; i = i + 1) begin
+      rob_src_match = (rob_src_kind[i*JL_KIND_W+:JL_KIND_W] == JL_KIND_MATCH);
+      rob_src_error = !rob_src_match && (rob_src_kind[i*JL_KIND_W+:JL_KIND_W] != JL_KIND_DEFAULT);
+      rob_rsp_match = rob_rsp_match || (rob_src_sel[i] && rob_src_match);
+      rob_rsp_error = rob_rsp_error || (rob_src_sel[i] && rob_src_error);
+      rob_rsp_nh = rob_rsp_nh | ({JL_NH_W{rob_src_sel[i] && rob_src_match}} &
+          rob_src_nh[i*JL_NH_W+:JL_NH_W]) | ({JL_NH_W{rob_src_sel[i] && !rob_src_match}} &
+          rob_rsp_default_nh);
+      rob_rsp_len = rob_rsp_len | ({JL_LEN_W{rob_src_sel[i] && rob_src_match}} &
+          rob_src_len[i*JL_LEN_W+:JL_LEN_W]);
+    end
+  end
 
   assign rob_rsp_data = {
     1'b0,

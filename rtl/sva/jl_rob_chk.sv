@@ -89,7 +89,10 @@ module jl_rob_chk (
   // release
   a_release_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_take |-> rob_alloc_q[rob_prb_head] && !rob_pending_q[rob_prb_head]);
+      rob_take |-> rob_alloc_q[rob_prb_head] && (!rob_pending_q[rob_prb_head] ||
+      (bf_rob_valid && bf_rob_slot == rob_prb_head) ||
+      (prb_rob0_valid && prb_rob0_slot == rob_prb_head) ||
+      (prb_rob1_valid && prb_rob1_slot == rob_prb_head)));
 
   // response stream
   a_rsp_hold :
