@@ -1,0 +1,27 @@
+// performance, bound and memory error tests
+
+`include "t_perf_common.svh"
+`include "t_perf.svh"
+`include "t_insert.svh"
+`include "t_kick_bound.svh"
+`include "t_ecc.svh"
+`include "t_saturation.svh"
+`include "t_eq4_bound.svh"
+`include "t_fmt_check.svh"
+
+task automatic run_extra_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "t_fmt_check": t_fmt_check();
+    "t_perf_lookup": t_perf_lookup();
+    "t_perf_update": t_perf_update();
+    "t_insert_rate": t_insert_rate();
+    "t_insert_fail": t_insert_fail();
+    "t_kick_bound": t_kick_bound();
+    "t_ecc_double": t_ecc_double();
+    "t_parity": t_parity();
+    "t_saturation": t_saturation();
+    "t_eq4_bound": t_eq4_bound();
+    default: found = 0;
+  endcase
+endtask

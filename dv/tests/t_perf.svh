@@ -1,0 +1,219 @@
+// lookup rate, probes and latency at full load, the table from dv/tests/cases/route_lengths.txt
+
+// what the lookups accepted in a window meet in the built table
+bit candidates_on = 0;
+longint candidate_lookups, candidate_matched, candidate_longer, candidate_queries;
+longint candidate_negative, candidate_false_positive, candidate_probes;
+longint candidate_long_matched, candidate_long_probes;
+
+function automatic void candidates_clear();
+  candidate_lookups = 0;
+  candidate_matched = 0;
+  candidate_longer = 0;
+  candidate_queries = 0;
+  candidate_negative = 0;
+  candidate_false_positive = 0;
+  candidate_probes = 0;
+  candidate_long_matched = 0;
+  candidate_long_probes = 0;
+endfunction
+
+// Probes are the positive lengths from the longest down to the first one
+// with a route. A lookup matched in the index counts as matching.
+function automatic void candidates_account(bit family, bit [63:0] key);
+  bit [47:0] mask = u_backdoor.mask_of(family, key[63:48]);
+  int match = -1;
+  int probes = 0;
+  candidate_lookups++;
+  for (int length = family ? 64 : 32; length > 16; length--) begin
+    bit placed, positive;
+    if (!mask[length-17]) continue;
+    candidate_queries++;
+    placed = u_backdoor.route_placed(family, length, key);
+    positive = placed || u_backdoor.filter_positive(family, length, key);
+    if (!placed) begin
+      candidate_negative++;
+      if (positive) candidate_false_positive++;
+    end
+    if (match < 0 && positive) probes++;
+    if (match < 0 && placed) match = length;
+  end
+  if (match < 0 && u_backdoor.short_valid[family][key[63:48]])
+    match = int'(u_backdoor.short_length[family][key[63:48]]);
+  candidate_probes += probes;
+  if (match > 16) begin
+    candidate_long_matched++;
+    candidate_long_probes += probes;
+  end
+  if (match >= 0) begin
+    candidate_matched++;
+    for (int length = match + 1; length <= (family ? 64 : 32); length++)
+      if (length > 16 && mask[length-17]) candidate_longer++;
+  end
+endfunction
+
+always @(posedge clk)
+  if (candidates_on && rst_n && s_lkp_tvalid && s_lkp_tready)
+    candidates_account(s_lkp_tdata[144], address_key(s_lkp_tdata[144], s_lkp_tdata[127:0]));
+
+// backdoor-loaded table of the histogram, lookups enabled
+task automatic perf_setup(input int offered);
+  use_length_histogram();
+  init_table(1);
+  build_table(offered);
+  rsp_stall_percent = 0;
+  sts_stall_percent = 0;
+  cmd_gap_percent = 0;
+  u_mem.stall_percent = 0;
+  u_mem.set_latency(4, 24);
+endtask
+
+// runs lookups at full rate until `count` are accepted, returns the rate
+task automatic run_lookups(input int count, input int hit_percent, output real rate,
+                           output longint cycles);
+  longint first_accept, start_count;
+  start_count = lookups_accepted;
+  sb.latency_hist.delete();
+  start_lookups(0, hit_percent);
+  while (lookups_accepted == start_count) @(posedge clk);
+  first_accept = cycle - 1;
+  while (lookups_accepted - start_count < count) @(posedge clk);
+  cycles = cycle - first_accept;
+  rate = real'(lookups_accepted - start_count) / real'(cycles);
+  stop_lookups();
+endtask
+
+task automatic t_perf_lookup();
+  int offered = table_entries();
+  int count = 200_000;
+  int hit_percent = 85;
+  real rate, probes_per_match, f_equation, f_measured, longer_mean;
+  longint cycles;
+  bit [31:0] accepted, probes, matched_short, matched_long, queries, positives, no_probe;
+  int median, tail;
+
+  void'($value$plusargs("ROUTES=%d", offered));
+  void'($value$plusargs("LOOKUPS=%d", count));
+  void'($value$plusargs("HIT=%d", hit_percent));
+  perf_setup(offered);
+
+  stat_clear();
+  candidates_clear();
+  candidates_on = 1;
+  run_lookups(count, hit_percent, rate, cycles);
+  drain();
+  candidates_on = 0;
+
+  stat_read('h00, accepted);
+  stat_read('h08, matched_short);
+  stat_read('h0C, matched_long);
+  stat_read('h18, queries);
+  stat_read('h1C, positives);
+  stat_read('h20, probes);
+  stat_read('h88, no_probe);
+
+  // Equation (6) with M/N = 16 bits per route, and the blocked filter's own
+  // rate measured on lengths that hold no route for the address.
+  f_equation = 0.5 ** (16.0 * $ln(2.0));
+  f_measured = candidate_negative ? real'(candidate_false_positive) / real'(candidate_negative) : 0.0;
+  longer_mean = candidate_matched ? real'(candidate_longer) / real'(candidate_matched) : 0.0;
+  probes_per_match = (matched_short + matched_long) ? real'(probes) / real'(matched_short + matched_long) : 0.0;
+  median = percentile_of(sb.latency_hist, 0.5);
+  tail = percentile_of(sb.latency_hist, 0.999);
+
+  $display("perf: table load %0.4f (%0d routes), %0d lookups in %0d cycles, %0d%% under installed routes",
+           u_backdoor.table_load(), model.size(), lookups_accepted, cycles, hit_percent);
+  $display("perf: accepted %0d, matched %0d (%0d by /16 or less), filter queries %0d, positive %0d, probes %0d, no probe %0d",
+           accepted, matched_short + matched_long, matched_short, queries, positives, probes, no_probe);
+  $display("perf: testbench count of the same lookups: queries %0d, probes %0d, matched %0d",
+           candidate_queries, candidate_probes, candidate_matched);
+  $display("perf: lookups matched above /16 %0d, %0.4f probes each", candidate_long_matched,
+           candidate_long_matched ? real'(candidate_long_probes) / real'(candidate_long_matched) : 0.0);
+  $display("perf: mean candidate lengths above the match %0.3f, filter queries per lookup %0.3f",
+           longer_mean, real'(candidate_queries) / real'(candidate_lookups));
+  $display("perf: false-positive rate, equation (6) %0.6f, measured %0.6f (%0d of %0d)", f_equation,
+           f_measured, candidate_false_positive, candidate_negative);
+  $display("perf: probes per matching lookup predicted by equation (3), %0.4f with f of equation (6), %0.4f with the measured f",
+           1.0 + longer_mean * f_equation, 1.0 + longer_mean * f_measured);
+  $display("perf: latency min %0d, median %0d, 99th percentile %0d, 99.9th percentile %0d, max %0d cycles",
+           percentile_of(sb.latency_hist, 0.0), median, percentile_of(sb.latency_hist, 0.99), tail,
+           percentile_of(sb.latency_hist, 1.0));
+  report_target("lookups per cycle", rate, 0.99, 0);
+  report_target("hash probes per matching lookup", probes_per_match, 1.02, 1);
+  report_target("median latency (cycles)", real'(median), 24.0, 1);
+  report_target("99.9th percentile latency (cycles)", real'(tail), 64.0, 1);
+
+  if (accepted != lookups_accepted)
+    tb_fail($sformatf("lookups accepted statistic %0d, testbench counted %0d", accepted, lookups_accepted));
+  if (queries != candidate_queries)
+    tb_fail($sformatf("filter query statistic %0d, the table gives %0d", queries, candidate_queries));
+  if (probes != candidate_probes)
+    tb_fail($sformatf("probe statistic %0d, the table gives %0d", probes, candidate_probes));
+endtask
+
+// Commands run beside the lookups: inserts from the histogram, extra short
+// inserts so that index walks run, deletes of installed routes and modifies.
+bit churn_on = 0;
+int churn_done = 0;
+
+task automatic churn_commands(input int window);
+  int id;
+  bit family;
+  int length;
+  bit [63:0] prefix;
+  jl_route route;
+  while (churn_on) begin
+    int pick = $urandom_range(99);
+    route = model.pick();
+    if (route == null || pick < 35) begin
+      if (new_route(family, length, prefix)) post_cmd(OP_INSERT, family, length, prefix, random_next_hop(), id);
+    end else if (pick < 50) begin
+      if (new_route(family, length, prefix, 8, 16)) post_cmd(OP_INSERT, family, length, prefix, random_next_hop(), id);
+    end else if (pick < 85)
+      post_cmd(OP_DELETE, route.family, route.length, route.prefix, 0, id);
+    else
+      post_cmd(OP_MODIFY, route.family, route.length, route.prefix, random_next_hop(), id);
+    churn_done++;
+    while (churn_on && cmd_q.size() + sb.pending.size() >= window) @(posedge clk);
+  end
+endtask
+
+task automatic t_perf_update();
+  int offered = table_entries();
+  int count = 200_000;
+  int hit_percent = 85;
+  real rate;
+  longint cycles;
+  bit [31:0] held, statuses_ok, full, inserts, deletes;
+  int start_done;
+
+  void'($value$plusargs("ROUTES=%d", offered));
+  void'($value$plusargs("LOOKUPS=%d", count));
+  perf_setup(offered);
+  sb.allow_table_full = 1;
+
+  // commands start first so the engine is busy for the whole window
+  churn_on = 1;
+  fork
+    churn_commands(4);
+  join_none
+  repeat (2000) @(posedge clk);
+  stat_clear();
+  start_done = churn_done;
+  run_lookups(count, hit_percent, rate, cycles);
+  churn_on = 0;
+  wait_cmds();
+  drain();
+
+  stat_read('h28, held);
+  stat_read('h38, inserts);
+  stat_read('h3C, deletes);
+  stat_read('h48, statuses_ok);
+  stat_read('h54, full);
+  $display("perf: table load %0.4f at the start, %0d routes at the end", u_backdoor.table_load(), model.size());
+  $display("perf: %0d lookups in %0d cycles beside %0d commands (%0d inserts, %0d deletes, %0d OK, %0d TABLE_FULL), intake held %0d cycles",
+           count, cycles, churn_done - start_done, inserts, deletes, statuses_ok, full, held);
+  $display("perf: %0d cycles per command on average", cycles / (churn_done - start_done + 1));
+  if (churn_done - start_done < 10) tb_fail("the engine was not kept busy");
+  report_target("lookups per cycle with updates", rate, 0.93, 0);
+endtask
