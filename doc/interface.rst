@@ -347,14 +347,16 @@ either order.
      - RW
      - 0
      - bit 0 LOOKUP_EN, bit 1 UPDATE_EN, bit 2 INIT (write 1 to start, reads
-       0), bit 3 INIT_SKIP_CNT (do not zero the counter memory)
+       0), bit 3 INIT_SKIP_CNT (do not zero the counter memory, reads back
+       as written)
    * - 0x00C
      - STATUS
      - RO
      - 0
      - bit 0 INIT_BUSY, bit 1 INITIALISED, bit 2 ENGINE_BUSY (a command or
        initialisation is running), bit 3 CNT_STALE (a counter memory error
-       has occurred since the last initialisation)
+       has occurred since the last initialisation, with or without
+       INIT_SKIP_CNT)
    * - 0x010
      - ERR_STATUS
      - W1C
@@ -502,7 +504,8 @@ Statistics counters
    * - 0x134
      - cycles with a request waiting and the filter input buffer full
    * - 0x138
-     - insert commands
+     - insert commands (commands are counted by opcode, whatever their
+       status)
    * - 0x13C
      - delete commands
    * - 0x140
@@ -562,7 +565,7 @@ Reading LOG_WORD1 pops the oldest record. Each record is two words.
    * - 1, 31:0
      - location. Index: the /16 in bits 15:0. Filter: bank in 4:0, word in
        16:5. Hash table: bank in 2:0, bucket in 16:3, way in 18:17.
-       Counter memory: the byte address
+       Counter memory: the byte address of the 32-byte beat
 
 Other bits of word 0 are 0. Every detected error sets its ERR_STATUS bit
 and updates its statistics counter, whether logged or not.
@@ -605,7 +608,7 @@ Counter memory
 
 The engine owns two regions in external memory. Filter counters are one
 256-bit beat per filter word, at ``FCNT_BASE + 32 * (bank * WORDS + word)``
-where WORDS is 4,096 in the full configuration. Bits ``4j+3:4j`` of the beat
+where WORDS is ``2^BF_WORD_AW`` (4,096 in the full configuration). Bits ``4j+3:4j`` of the beat
 are the counter of bit ``j`` of the filter word. A route adds one to the
 counter of each distinct bit position among its six, so a repeated position
 counts once. Counters saturate at 15: an
