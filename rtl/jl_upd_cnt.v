@@ -23,12 +23,18 @@ module jl_upd_cnt (
 
   localparam LCNT_PER_BEAT = JL_AXI_DW / JL_LCNT_W;
   localparam [JL_CNT_W-1:0] CNT_MAX = JL_CNT_MAX;
-  localparam [JL_LCNT_W-1:0] LCNT_MAX = {JL_LCNT_W{1'b1}};
+  localparam LCNT_LOW_W = JL_LCNT_W / 2;
+  localparam LCNT_HIGH_W = JL_LCNT_W - LCNT_LOW_W;
 
   reg     [       JL_BF_WORD_W-1:0] cnt_sel_s1;
   reg     [            JL_BF_K-1:0] cnt_first_s1;
   reg     [          JL_AXI_DW-1:0] cnt_beat_s1;
+  reg     [          JL_LCNT_W-1:0] cnt_count;
   reg     [          JL_LCNT_W-1:0] cnt_count_s1;
+  reg                               cnt_count_max_s1;
+  reg                               cnt_count_zero_s1;
+  reg                               cnt_low_max_s1;
+  reg                               cnt_low_zero_s1;
   reg                               cnt_increment_s1;
   reg     [JL_BF_K*JL_BF_BIT_W-1:0] cnt_positions_s1;
 
@@ -62,13 +68,23 @@ module jl_upd_cnt (
     end
   end
 
+  // The length count's limits, and the carry and borrow of its low half, are
+  // found a stage early, so that its two halves count apart in the next.
+  always @(*) begin
+    cnt_count = cnt_length_beat[cnt_length_sel*JL_LCNT_W+:JL_LCNT_W];
+  end
+
   always @(posedge clk) begin
-    cnt_sel_s1       <= cnt_sel;
-    cnt_first_s1     <= cnt_first;
-    cnt_beat_s1      <= cnt_filter_beat;
-    cnt_count_s1     <= cnt_length_beat[cnt_length_sel*JL_LCNT_W+:JL_LCNT_W];
-    cnt_increment_s1 <= cnt_increment;
-    cnt_positions_s1 <= cnt_positions;
+    cnt_sel_s1        <= cnt_sel;
+    cnt_first_s1      <= cnt_first;
+    cnt_beat_s1       <= cnt_filter_beat;
+    cnt_count_s1      <= cnt_count;
+    cnt_count_max_s1  <= &cnt_count;
+    cnt_count_zero_s1 <= ~|cnt_count;
+    cnt_low_max_s1    <= &cnt_count[LCNT_LOW_W-1:0];
+    cnt_low_zero_s1   <= ~|cnt_count[LCNT_LOW_W-1:0];
+    cnt_increment_s1  <= cnt_increment;
+    cnt_positions_s1  <= cnt_positions;
   end
 
   // counter update, saturating at 15 both ways
@@ -94,9 +110,21 @@ module jl_upd_cnt (
     cnt_beat_s2 <= cnt_beat_next;
     cnt_sat_s2  <= cnt_sat_next;
     if (cnt_increment_s1) begin
-      cnt_count_s2 <= (cnt_count_s1 == LCNT_MAX) ? cnt_count_s1 : cnt_count_s1 + 1'b1;
+      if (!cnt_count_max_s1) begin
+        cnt_count_s2[JL_LCNT_W-1:LCNT_LOW_W] <= cnt_count_s1[JL_LCNT_W-1:LCNT_LOW_W] +
+            {{(LCNT_HIGH_W - 1) {1'b0}}, cnt_low_max_s1};
+        cnt_count_s2[LCNT_LOW_W-1:0] <= cnt_count_s1[LCNT_LOW_W-1:0] + 1'b1;
+      end else begin
+        cnt_count_s2 <= cnt_count_s1;
+      end
     end else begin
-      cnt_count_s2 <= (cnt_count_s1 == {JL_LCNT_W{1'b0}}) ? cnt_count_s1 : cnt_count_s1 - 1'b1;
+      if (!cnt_count_zero_s1) begin
+        cnt_count_s2[JL_LCNT_W-1:LCNT_LOW_W] <= cnt_count_s1[JL_LCNT_W-1:LCNT_LOW_W] -
+            {{(LCNT_HIGH_W - 1) {1'b0}}, cnt_low_zero_s1};
+        cnt_count_s2[LCNT_LOW_W-1:0] <= cnt_count_s1[LCNT_LOW_W-1:0] - 1'b1;
+      end else begin
+        cnt_count_s2 <= cnt_count_s1;
+      end
     end
   end
 

@@ -51,6 +51,7 @@ module jl_upd_reloc #(
   localparam NODE_W = 8;
   localparam DEPTH_W = 2;
   localparam [NODE_W-1:0] NODE_FULL = NODE_MAX;
+  localparam MARK_GROUP = 8;
 
   localparam [4:0] REL_IDLE = 5'd0;
   localparam [4:0] REL_LOAD = 5'd1;
@@ -89,10 +90,10 @@ module jl_upd_reloc #(
   reg     [JL_HT_WAYS*JL_HT_DATA_W-1:0] reloc_bucket_q;
   reg     [             JL_HT_WAYS-1:0] reloc_bucket_err_q;
   reg     [            JL_HT_WAY_W-1:0] reloc_way_q;
+  reg     [            JL_HT_WAY_W-1:0] reloc_way_d;
   reg     [                 NODE_W-1:0] reloc_free_node_q;
   reg     [            JL_HT_WAY_W-1:0] reloc_free_way_q;
-  reg     [                 NODE_W-1:0] reloc_step_node_q;
-  reg     [                 NODE_W-1:0] reloc_read_node;
+  reg     [                 NODE_W-1:0] reloc_read_node_q;
   reg     [                  LOC_W-1:0] reloc_read_loc;
   reg     [                 NODE_W-1:0] reloc_read_parent;
   reg     [            JL_HT_WAY_W-1:0] reloc_read_way;
@@ -101,9 +102,12 @@ module jl_upd_reloc #(
   reg     [                  LOC_W-1:0] reloc_final_loc_q;
 
   // entry decode pipeline
-  reg     [           JL_HT_DATA_W-1:0] reloc_entry;
-  reg     [           JL_HE_MARK_W-1:0] reloc_marker;
+  reg     [JL_HT_WAYS*JL_HE_MARK_W-1:0] reloc_group_or;
+  reg                                   reloc_group_acc;
+  reg     [           JL_HE_MARK_W-1:0] reloc_marker_q;
+  reg     [           JL_HE_MARK_W-1:0] reloc_group_or_q;
   reg     [           JL_HE_MARK_W-1:0] reloc_marker_or;
+  reg                                   reloc_below;
   reg     [               JL_PFX_W-1:0] reloc_prefix_s1;
   reg     [           JL_HE_MARK_W-1:0] reloc_stop_s1;
   reg                                   reloc_family_s1;
@@ -138,24 +142,51 @@ module jl_upd_reloc #(
     end
   end
 
-  // key from the marker: the lowest set bit is the stop bit at 64 - L
+  // way of the next cycle
   always @(*) begin
-    reloc_entry     = reloc_bucket_q[reloc_way_q*JL_HT_DATA_W+:JL_HT_DATA_W];
-    reloc_marker    = reloc_entry[JL_HE_MARK_LSB+:JL_HE_MARK_W];
-    reloc_marker_or = reloc_marker;
-    reloc_marker_or = reloc_marker_or | (reloc_marker_or << 1);
-    reloc_marker_or = reloc_marker_or | (reloc_marker_or << 2);
-    reloc_marker_or = reloc_marker_or | (reloc_marker_or << 4);
-    reloc_marker_or = reloc_marker_or | (reloc_marker_or << 8);
-    reloc_marker_or = reloc_marker_or | (reloc_marker_or << 16);
-    reloc_marker_or = reloc_marker_or | (reloc_marker_or << 32);
-    reloc_marker_or = reloc_marker_or | (reloc_marker_or << 64);
+    case (reloc_state_q)
+      REL_CHECK:  reloc_way_d = {JL_HT_WAY_W{1'b0}};
+      REL_APPEND: reloc_way_d = reloc_way_q + 1'b1;
+      default:    reloc_way_d = reloc_way_q;
+    endcase
+  end
+
+  // Key from the marker: the lowest set bit is the stop bit at 64 - L. The
+  // running OR of the marker bits is split in two. The OR inside each group
+  // of MARK_GROUP bits is taken from the bucket, which holds still from
+  // REL_CHECK to the last REL_APPEND, and registered with the marker for the
+  // way of the next REL_DECODE. REL_DECODE then adds the groups below.
+  always @(*) begin
+    reloc_group_acc = 1'b0;
+    for (index = 0; index < JL_HT_WAYS * JL_HE_MARK_W; index = index + 1) begin
+      if (index % JL_HE_MARK_W % MARK_GROUP == 0) begin
+        reloc_group_acc = 1'b0;
+      end
+      reloc_group_acc = reloc_group_acc |
+          reloc_bucket_q[(index/JL_HE_MARK_W)*JL_HT_DATA_W+JL_HE_MARK_LSB+index%JL_HE_MARK_W];
+      reloc_group_or[index] = reloc_group_acc;
+    end
   end
 
   always @(posedge clk) begin
-    reloc_prefix_s1 <= reloc_marker[JL_HE_MARK_W-1:1] & reloc_marker_or[JL_HE_MARK_W-2:0];
-    reloc_stop_s1   <= reloc_marker & ~(reloc_marker_or << 1);
-    reloc_family_s1 <= reloc_entry[JL_HE_FAM_BIT];
+    reloc_marker_q   <= reloc_bucket_q[reloc_way_d*JL_HT_DATA_W+JL_HE_MARK_LSB+:JL_HE_MARK_W];
+    reloc_group_or_q <= reloc_group_or[reloc_way_d*JL_HE_MARK_W+:JL_HE_MARK_W];
+  end
+
+  always @(*) begin
+    reloc_below = 1'b0;
+    for (index = 0; index < JL_HE_MARK_W; index = index + 1) begin
+      if (index % MARK_GROUP == 0 && index != 0) begin
+        reloc_below = reloc_below | reloc_group_or_q[index-1];
+      end
+      reloc_marker_or[index] = reloc_group_or_q[index] | reloc_below;
+    end
+  end
+
+  always @(posedge clk) begin
+    reloc_prefix_s1 <= reloc_marker_q[JL_HE_MARK_W-1:1] & reloc_marker_or[JL_HE_MARK_W-2:0];
+    reloc_stop_s1   <= reloc_marker_q & ~(reloc_marker_or << 1);
+    reloc_family_s1 <= reloc_bucket_q[reloc_way_q*JL_HT_DATA_W+JL_HE_FAM_BIT];
   end
 
   always @(*) begin
@@ -233,24 +264,26 @@ module jl_upd_reloc #(
       reloc_prb_write    <= 1'b0;
       reloc_free_node_q  <= {NODE_W{1'b0}};
       reloc_free_way_q   <= {JL_HT_WAY_W{1'b0}};
-      reloc_step_node_q  <= {NODE_W{1'b0}};
       reloc_step_way_q   <= {JL_HT_WAY_W{1'b0}};
+      reloc_read_node_q  <= {NODE_W{1'b0}};
     end else begin
       reloc_search_done <= 1'b0;
       reloc_exec_done   <= 1'b0;
+      reloc_way_q       <= reloc_way_d;
       case (reloc_state_q)
         REL_IDLE: begin
           if (reloc_start) begin
             reloc_node_valid_q <= {{(NODE_MAX - 2) {1'b0}}, 2'b11};
             reloc_count_q      <= 8'd2;
             reloc_head_q       <= {NODE_W{1'b0}};
+            reloc_read_node_q  <= {NODE_W{1'b0}};
             reloc_limit_q      <= reloc_limit;
             reloc_found        <= 1'b0;
             reloc_moves        <= {DEPTH_W{1'b0}};
             reloc_state_q      <= REL_LOAD;
           end else if (reloc_exec) begin
-            reloc_step_node_q <= reloc_free_node_q;
             reloc_step_way_q  <= reloc_free_way_q;
+            reloc_read_node_q <= reloc_free_node_q;
             reloc_state_q     <= REL_STEP_LOAD;
           end
         end
@@ -269,7 +302,6 @@ module jl_upd_reloc #(
         end
 
         REL_CHECK: begin
-          reloc_way_q <= {JL_HT_WAY_W{1'b0}};
           if (reloc_cur_depth_q != {DEPTH_W{1'b0}} && reloc_free != {JL_HT_WAYS{1'b0}}) begin
             reloc_found       <= 1'b1;
             reloc_moves       <= reloc_cur_depth_q;
@@ -310,7 +342,6 @@ module jl_upd_reloc #(
             reloc_node_valid_q[reloc_count_q] <= 1'b1;
             reloc_count_q                     <= reloc_count_q + 1'b1;
           end
-          reloc_way_q <= reloc_way_q + 1'b1;
           if (reloc_way_q == JL_HT_WAYS[JL_HT_WAY_W-1:0] - 1'b1) begin
             reloc_state_q <= REL_NEXT;
           end else begin
@@ -322,8 +353,9 @@ module jl_upd_reloc #(
           if (reloc_head_q + 1'b1 == reloc_count_q) begin
             reloc_state_q <= REL_SEARCH_END;
           end else begin
-            reloc_head_q  <= reloc_head_q + 1'b1;
-            reloc_state_q <= REL_LOAD;
+            reloc_head_q      <= reloc_head_q + 1'b1;
+            reloc_read_node_q <= reloc_head_q + 1'b1;
+            reloc_state_q     <= REL_LOAD;
           end
         end
 
@@ -333,7 +365,8 @@ module jl_upd_reloc #(
         end
 
         REL_STEP_LOAD: begin
-          reloc_state_q <= REL_STEP;
+          reloc_read_node_q <= reloc_read_parent;
+          reloc_state_q     <= REL_STEP;
         end
 
         REL_STEP: begin
@@ -360,8 +393,8 @@ module jl_upd_reloc #(
           end else if (prb_upd_done) begin
             reloc_prb_req     <= 1'b0;
             reloc_prb_write   <= 1'b0;
-            reloc_step_node_q <= reloc_cur_parent_q;
             reloc_step_way_q  <= reloc_cur_way_q;
+            reloc_read_node_q <= reloc_cur_parent_q;
             reloc_state_q     <= REL_STEP_LOAD;
           end
         end
@@ -389,19 +422,16 @@ module jl_upd_reloc #(
     end
   end
 
-  // one table read port, an index past the table reads zero
+  // One table read port, an index past the table reads zero. The index is
+  // registered by every transition into REL_LOAD (head), REL_STEP_LOAD (step
+  // node) and REL_STEP (parent), so no state decode sits ahead of the read.
   always @(*) begin
-    case (reloc_state_q)
-      REL_STEP_LOAD: reloc_read_node = reloc_step_node_q;
-      REL_STEP:      reloc_read_node = reloc_cur_parent_q;
-      default:       reloc_read_node = reloc_head_q;
-    endcase
     reloc_read_loc    = {LOC_W{1'b0}};
     reloc_read_parent = {NODE_W{1'b0}};
     reloc_read_way    = {JL_HT_WAY_W{1'b0}};
     reloc_read_depth  = {DEPTH_W{1'b0}};
     for (index = 0; index < NODE_MAX; index = index + 1) begin
-      if (reloc_read_node == index[NODE_W-1:0]) begin
+      if (reloc_read_node_q == index[NODE_W-1:0]) begin
         reloc_read_loc    = reloc_node_loc_q[index];
         reloc_read_parent = reloc_node_parent_q[index];
         reloc_read_way    = reloc_node_way_q[index];

@@ -249,6 +249,13 @@ module jl_upd_chk #(
   a_reloc_head_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_reloc.reloc_state_q != 5'd0 && u_reloc.reloc_count_q != 8'd0 |-> u_reloc.reloc_head_q < u_reloc.reloc_count_q);
+  a_reloc_read_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_reloc.reloc_state_q == 5'd1 |-> u_reloc.reloc_read_node_q == u_reloc.reloc_head_q);
+  a_reloc_read_at_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_reloc.reloc_state_q == 5'd13 && u_reloc.reloc_cur_depth_q != 2'd0 |->
+      u_reloc.reloc_read_node_q == u_reloc.reloc_cur_parent_q);
   a_one_bucket_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(upd_prb_req_q && u_reloc.reloc_prb_req));
   a_zeroing_only_in_init :
