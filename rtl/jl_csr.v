@@ -169,6 +169,7 @@ module jl_csr (
   reg csr_ar_ready_q;
   reg csr_ar_held_q;
   reg [CSR_AW-1:0] csr_ar_addr_q;
+  reg csr_log_pop_q;
   reg csr_r_valid_q;
   reg [31:0] csr_r_data_q;
   reg [1:0] csr_r_resp_q;
@@ -464,7 +465,7 @@ module jl_csr (
   assign csr_r_fire    = csr_r_valid_q && s_axil_rready;
   assign csr_rd_exec   = csr_ar_held_q;
   assign csr_r_valid_d = csr_rd_exec || (csr_r_valid_q && !csr_r_fire);
-  assign csr_log_pop   = csr_rd_exec && (csr_ar_addr_q == RA_LOG_WORD1);
+  assign csr_log_pop   = csr_log_pop_q;
 
   assign csr_status    = {upd_csr_cnt_stale, upd_csr_busy, upd_csr_init_done, upd_csr_init_busy};
 
@@ -503,12 +504,16 @@ module jl_csr (
       csr_ar_ready_q <= 1'b0;
       csr_ar_held_q  <= 1'b0;
       csr_ar_addr_q  <= {CSR_AW{1'b0}};
+      csr_log_pop_q  <= 1'b0;
       csr_r_valid_q  <= 1'b0;
       csr_r_data_q   <= 32'd0;
       csr_r_resp_q   <= RESP_OKAY;
     end else begin
       csr_ar_ready_q <= !csr_ar_fire && !csr_r_valid_d;
       csr_ar_held_q  <= csr_ar_fire;
+      // the log pop is decoded from the incoming address, to keep the address
+      // compare out of the log's push logic in the next cycle
+      csr_log_pop_q  <= csr_ar_fire && (s_axil_araddr[11:2] == RA_LOG_WORD1);
       csr_r_valid_q  <= csr_r_valid_d;
       if (csr_ar_fire) begin
         csr_ar_addr_q <= s_axil_araddr[11:2];

@@ -81,6 +81,7 @@ module jl_csr_log (
   reg     [       LOG_AW-1:0] log_wr_ptr_q;
   reg     [       LOG_AW-1:0] log_rd_ptr_q;
   reg     [         LOG_AW:0] log_count_q;
+  reg     [         LOG_AW:0] log_free_q;
   reg     [    LOG_OVF_W-1:0] log_overflow_q;
 
   // push
@@ -142,7 +143,7 @@ module jl_csr_log (
 
   // placement of this cycle's records
   assign log_pop_do     = log_pop && (log_count_q != {(LOG_AW + 1) {1'b0}});
-  assign log_space      = LOG_DEPTH[LOG_AW:0] - log_count_q + {{LOG_AW{1'b0}}, log_pop_do};
+  assign log_space      = log_free_q + {{LOG_AW{1'b0}}, log_pop_do};
 
   always @(*) begin
     log_accept_cnt = {LOG_SRC_CNT_W{1'b0}};
@@ -159,16 +160,21 @@ module jl_csr_log (
   end
 
   // pointers, count and overflow
+  // log_free_q is kept beside the count, always LOG_DEPTH minus it, so the
+  // space check need not subtract
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_wr_ptr_q   <= {LOG_AW{1'b0}};
       log_rd_ptr_q   <= {LOG_AW{1'b0}};
       log_count_q    <= {(LOG_AW + 1) {1'b0}};
+      log_free_q     <= LOG_DEPTH[LOG_AW:0];
       log_overflow_q <= {LOG_OVF_W{1'b0}};
     end else begin
       log_wr_ptr_q <= log_wr_ptr_q + {{(LOG_AW - LOG_SRC_CNT_W) {1'b0}}, log_accept_cnt};
       log_rd_ptr_q <= log_rd_ptr_q + {{(LOG_AW - 1) {1'b0}}, log_pop_do};
       log_count_q  <= log_count_q + {{(LOG_AW + 1 - LOG_SRC_CNT_W) {1'b0}}, log_accept_cnt} -
+          {{LOG_AW{1'b0}}, log_pop_do};
+      log_free_q   <= log_free_q - {{(LOG_AW + 1 - LOG_SRC_CNT_W) {1'b0}}, log_accept_cnt} +
           {{LOG_AW{1'b0}}, log_pop_do};
       if (log_overflow_clear) begin
         log_overflow_q <= {{(LOG_OVF_W - LOG_SRC_CNT_W) {1'b0}}, log_drop_cnt};

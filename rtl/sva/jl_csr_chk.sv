@@ -108,6 +108,8 @@ module jl_csr_chk (
   // register file
   a_log_bound :
   assert property (@(posedge clk) disable iff (!rst_n) csr_log_count <= 5'd16);
+  a_log_free :
+  assert property (@(posedge clk) disable iff (!rst_n) u_log.log_free_q + csr_log_count == 5'd16);
   a_write_share_min :
   assert property (@(posedge clk) disable iff (!rst_n) csr_write_share >= 8'd2);
   a_kick_limit_max :
