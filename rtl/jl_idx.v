@@ -86,6 +86,7 @@ module jl_idx #(
   reg [AW-1:0] idx_init_addr_q;
   reg [WAIT_W-1:0] idx_init_wait_q;
   reg idx_init_hold_q;
+  reg idx_init_q;
 
   wire lane0_busy;
   wire lane1_busy;
@@ -94,7 +95,7 @@ module jl_idx #(
   wire idx_op_walk = (upd_idx_op_code == JL_IOP_SHORT_INS) ||
       (upd_idx_op_code == JL_IOP_SHORT_DEL) || (upd_idx_op_code == JL_IOP_SHORT_MOD) ||
       idx_op_mask;
-  wire idx_init_write = (idx_state_q == ST_INIT) && !req_idx_rd_valid;
+  wire idx_init_write = idx_init_q && !req_idx_rd_valid;
   wire idx_init_last = (idx_init_addr_q == LAST_ADDR);
   wire idx_walk_idle = !idx_start_q && !lane0_busy && !lane1_busy;
 
@@ -105,6 +106,23 @@ module jl_idx #(
   wire [15:0] idx_entries1 = idx_count[16:1] + {15'd0, idx_count[0] && idx_first_odd};
   wire [AW-1:0] idx_first0 = upd_idx_op_top16[AW:1] + {{(AW - 1) {1'b0}}, idx_first_odd};
   wire [AW-1:0] idx_first1 = upd_idx_op_top16[AW:1];
+
+  // next walk family and init state, for the RAM port registers
+  wire idx_op_begin = (idx_state_q == ST_IDLE) && upd_idx_op_req;
+  wire idx_init_begin = idx_op_begin && (upd_idx_op_code == JL_IOP_INIT);
+  wire idx_walk_begin = idx_op_begin && (upd_idx_op_code != JL_IOP_INIT) && idx_op_walk;
+  wire idx_walk_family_d = idx_walk_begin ? upd_idx_op_family : idx_walk_family_q;
+  wire idx_init_d = idx_init_begin || ((idx_state_q == ST_INIT) && !(idx_init_write && idx_init_last));
+  reg [AW-1:0] idx_init_addr_d;
+
+  always @(*) begin
+    idx_init_addr_d = idx_init_addr_q;
+    if (idx_init_begin) begin
+      idx_init_addr_d = {AW{1'b0}};
+    end else if (idx_init_write) begin
+      idx_init_addr_d = idx_init_addr_q + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,17 +137,17 @@ module jl_idx #(
       idx_init_wait_q      <= {WAIT_W{1'b0}};
       idx_init_hold_q      <= 1'b0;
     end else begin
-      idx_start_q <= 1'b0;
+      idx_start_q       <= 1'b0;
+      idx_walk_family_q <= idx_walk_family_d;
+      idx_init_addr_q   <= idx_init_addr_d;
       case (idx_state_q)
         ST_IDLE: begin
           if (upd_idx_op_req) begin
             if (upd_idx_op_code == JL_IOP_INIT) begin
-              idx_state_q     <= ST_INIT;
-              idx_init_addr_q <= {AW{1'b0}};
+              idx_state_q <= ST_INIT;
             end else if (idx_op_walk) begin
               idx_state_q          <= ST_WALK;
               idx_start_q          <= 1'b1;
-              idx_walk_family_q    <= upd_idx_op_family;
               idx_start_addr0_q    <= idx_first0;
               idx_start_addr1_q    <= idx_first1;
               idx_start_entries0_q <= idx_entries0;
@@ -140,11 +158,8 @@ module jl_idx #(
           end
         end
         ST_INIT: begin
-          if (idx_init_write) begin
-            idx_init_addr_q <= idx_init_addr_q + 1'b1;
-            if (idx_init_last) begin
-              idx_state_q <= ST_DONE;
-            end
+          if (idx_init_write && idx_init_last) begin
+            idx_state_q <= ST_DONE;
           end
         end
         ST_WALK: begin
@@ -188,13 +203,13 @@ module jl_idx #(
   // walk lanes
   wire lane0_free = !(req_idx_rd_valid && (req_idx_rd_family == idx_walk_family_q) && !idx_rd_odd);
   wire lane1_free = !(req_idx_rd_valid && (req_idx_rd_family == idx_walk_family_q) && idx_rd_odd);
-  wire lane0_en;
-  wire lane0_we;
-  wire [AW-1:0] lane0_addr;
+  wire lane0_want_d;
+  wire lane0_we_d;
+  wire [AW-1:0] lane0_addr_d;
   wire [V6_WORD_W-1:0] lane0_wdata;
-  wire lane1_en;
-  wire lane1_we;
-  wire [AW-1:0] lane1_addr;
+  wire lane1_want_d;
+  wire lane1_we_d;
+  wire [AW-1:0] lane1_addr_d;
   wire [V6_WORD_W-1:0] lane1_wdata;
   wire [V6_WORD_W-1:0] lane0_rdata = idx_walk_family_q ? idx_v6_0_rdata :
       {{(V6_WORD_W - V4_WORD_W) {1'b0}}, idx_v4_0_rdata};
@@ -229,9 +244,9 @@ module jl_idx #(
       .op_cover_nh      (upd_idx_op_cover_nh),
       .op_mask_idx      (upd_idx_op_mask_idx),
       .ram_free         (lane0_free),
-      .ram_en           (lane0_en),
-      .ram_we           (lane0_we),
-      .ram_addr         (lane0_addr),
+      .ram_want_d       (lane0_want_d),
+      .ram_we_d         (lane0_we_d),
+      .ram_addr_d       (lane0_addr_d),
       .ram_wdata        (lane0_wdata),
       .ram_rdata        (lane0_rdata),
       .busy             (lane0_busy),
@@ -260,9 +275,9 @@ module jl_idx #(
       .op_cover_nh      (upd_idx_op_cover_nh),
       .op_mask_idx      (upd_idx_op_mask_idx),
       .ram_free         (lane1_free),
-      .ram_en           (lane1_en),
-      .ram_we           (lane1_we),
-      .ram_addr         (lane1_addr),
+      .ram_want_d       (lane1_want_d),
+      .ram_we_d         (lane1_we_d),
+      .ram_addr_d       (lane1_addr_d),
       .ram_wdata        (lane1_wdata),
       .ram_rdata        (lane1_rdata),
       .busy             (lane1_busy),
@@ -276,27 +291,71 @@ module jl_idx #(
   assign idx_req_hold_req = lane0_hold || lane1_hold || idx_init_hold_q;
 
   // RAM ports, the lookup first, then init or the lane of that parity
-  wire idx_walk_v4_0 = !idx_walk_family_q && lane0_en;
-  wire idx_walk_v4_1 = !idx_walk_family_q && lane1_en;
-  wire idx_walk_v6_0 = idx_walk_family_q && lane0_en;
-  wire idx_walk_v6_1 = idx_walk_family_q && lane1_en;
+  // The walk and init requests are registered a cycle ahead, one set per RAM,
+  // so that only the lookup select remains between the jl_req flops and the
+  // RAM pins. Address and write data follow init for as long as idx_init_q is
+  // set. They differ from the lane's only while a lookup holds off an init
+  // write, and then the lanes are idle, so the RAM is not enabled.
+  reg idx_v4_0_walk_en_q;
+  reg idx_v4_1_walk_en_q;
+  reg idx_v6_0_walk_en_q;
+  reg idx_v6_1_walk_en_q;
+  reg idx_v4_0_walk_we_q;
+  reg idx_v4_1_walk_we_q;
+  reg idx_v6_0_walk_we_q;
+  reg idx_v6_1_walk_we_q;
+  reg [AW-1:0] idx_v4_0_port_addr_q;
+  reg [AW-1:0] idx_v4_1_port_addr_q;
+  reg [AW-1:0] idx_v6_0_port_addr_q;
+  reg [AW-1:0] idx_v6_1_port_addr_q;
 
-  wire idx_v4_0_en = idx_hit_v4_0 || idx_walk_v4_0 || idx_init_write;
-  wire idx_v4_1_en = idx_hit_v4_1 || idx_walk_v4_1 || idx_init_write;
-  wire idx_v6_0_en = idx_hit_v6_0 || idx_walk_v6_0 || idx_init_write;
-  wire idx_v6_1_en = idx_hit_v6_1 || idx_walk_v6_1 || idx_init_write;
-  wire idx_v4_0_we = idx_init_write || (idx_walk_v4_0 && lane0_we);
-  wire idx_v4_1_we = idx_init_write || (idx_walk_v4_1 && lane1_we);
-  wire idx_v6_0_we = idx_init_write || (idx_walk_v6_0 && lane0_we);
-  wire idx_v6_1_we = idx_init_write || (idx_walk_v6_1 && lane1_we);
-  wire [AW-1:0] idx_lane0_port_addr = idx_init_write ? idx_init_addr_q : lane0_addr;
-  wire [AW-1:0] idx_lane1_port_addr = idx_init_write ? idx_init_addr_q : lane1_addr;
-  wire [AW-1:0] idx_v4_0_addr = idx_hit_v4_0 ? idx_rd_addr : idx_lane0_port_addr;
-  wire [AW-1:0] idx_v4_1_addr = idx_hit_v4_1 ? idx_rd_addr : idx_lane1_port_addr;
-  wire [AW-1:0] idx_v6_0_addr = idx_hit_v6_0 ? idx_rd_addr : idx_lane0_port_addr;
-  wire [AW-1:0] idx_v6_1_addr = idx_hit_v6_1 ? idx_rd_addr : idx_lane1_port_addr;
-  wire [V6_WORD_W-1:0] idx_lane0_port_wdata = idx_init_write ? {V6_WORD_W{1'b0}} : lane0_wdata;
-  wire [V6_WORD_W-1:0] idx_lane1_port_wdata = idx_init_write ? {V6_WORD_W{1'b0}} : lane1_wdata;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idx_init_q           <= 1'b0;
+      idx_v4_0_walk_en_q   <= 1'b0;
+      idx_v4_1_walk_en_q   <= 1'b0;
+      idx_v6_0_walk_en_q   <= 1'b0;
+      idx_v6_1_walk_en_q   <= 1'b0;
+      idx_v4_0_walk_we_q   <= 1'b0;
+      idx_v4_1_walk_we_q   <= 1'b0;
+      idx_v6_0_walk_we_q   <= 1'b0;
+      idx_v6_1_walk_we_q   <= 1'b0;
+      idx_v4_0_port_addr_q <= {AW{1'b0}};
+      idx_v4_1_port_addr_q <= {AW{1'b0}};
+      idx_v6_0_port_addr_q <= {AW{1'b0}};
+      idx_v6_1_port_addr_q <= {AW{1'b0}};
+    end else begin
+      idx_init_q           <= idx_init_d;
+      idx_v4_0_walk_en_q   <= !idx_walk_family_d && lane0_want_d;
+      idx_v4_1_walk_en_q   <= !idx_walk_family_d && lane1_want_d;
+      idx_v6_0_walk_en_q   <= idx_walk_family_d && lane0_want_d;
+      idx_v6_1_walk_en_q   <= idx_walk_family_d && lane1_want_d;
+      idx_v4_0_walk_we_q   <= !idx_walk_family_d && lane0_we_d;
+      idx_v4_1_walk_we_q   <= !idx_walk_family_d && lane1_we_d;
+      idx_v6_0_walk_we_q   <= idx_walk_family_d && lane0_we_d;
+      idx_v6_1_walk_we_q   <= idx_walk_family_d && lane1_we_d;
+      idx_v4_0_port_addr_q <= idx_init_d ? idx_init_addr_d : lane0_addr_d;
+      idx_v4_1_port_addr_q <= idx_init_d ? idx_init_addr_d : lane1_addr_d;
+      idx_v6_0_port_addr_q <= idx_init_d ? idx_init_addr_d : lane0_addr_d;
+      idx_v6_1_port_addr_q <= idx_init_d ? idx_init_addr_d : lane1_addr_d;
+    end
+  end
+
+  // RAM pins
+  wire idx_v4_0_en = idx_hit_v4_0 || idx_v4_0_walk_en_q || idx_init_write;
+  wire idx_v4_1_en = idx_hit_v4_1 || idx_v4_1_walk_en_q || idx_init_write;
+  wire idx_v6_0_en = idx_hit_v6_0 || idx_v6_0_walk_en_q || idx_init_write;
+  wire idx_v6_1_en = idx_hit_v6_1 || idx_v6_1_walk_en_q || idx_init_write;
+  wire idx_v4_0_we = idx_init_write || (idx_v4_0_walk_we_q && !idx_hit_v4_0);
+  wire idx_v4_1_we = idx_init_write || (idx_v4_1_walk_we_q && !idx_hit_v4_1);
+  wire idx_v6_0_we = idx_init_write || (idx_v6_0_walk_we_q && !idx_hit_v6_0);
+  wire idx_v6_1_we = idx_init_write || (idx_v6_1_walk_we_q && !idx_hit_v6_1);
+  wire [AW-1:0] idx_v4_0_addr = idx_hit_v4_0 ? idx_rd_addr : idx_v4_0_port_addr_q;
+  wire [AW-1:0] idx_v4_1_addr = idx_hit_v4_1 ? idx_rd_addr : idx_v4_1_port_addr_q;
+  wire [AW-1:0] idx_v6_0_addr = idx_hit_v6_0 ? idx_rd_addr : idx_v6_0_port_addr_q;
+  wire [AW-1:0] idx_v6_1_addr = idx_hit_v6_1 ? idx_rd_addr : idx_v6_1_port_addr_q;
+  wire [V6_WORD_W-1:0] idx_lane0_port_wdata = idx_init_q ? {V6_WORD_W{1'b0}} : lane0_wdata;
+  wire [V6_WORD_W-1:0] idx_lane1_port_wdata = idx_init_q ? {V6_WORD_W{1'b0}} : lane1_wdata;
 
   jl_ram_sp #(
       .DEPTH(DEPTH),

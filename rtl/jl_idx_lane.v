@@ -24,9 +24,9 @@ module jl_idx_lane #(
     input wire [ 5:0] op_mask_idx,
 
     input  wire          ram_free,
-    output wire          ram_en,
-    output wire          ram_we,
-    output wire [AW-1:0] ram_addr,
+    output wire          ram_want_d,
+    output wire          ram_we_d,
+    output wire [AW-1:0] ram_addr_d,
     output wire [  81:0] ram_wdata,
     input  wire [  81:0] ram_rdata,
 
@@ -75,9 +75,6 @@ module jl_idx_lane #(
   wire lane_write = ram_free && lane_want_write;
   wire lane_read = ram_free && !lane_want_write && lane_want_read;
 
-  assign ram_en    = lane_write || lane_read;
-  assign ram_we    = lane_want_write;
-  assign ram_addr  = lane_want_write ? lane_queue_addr_q[lane_queue_head_q] : lane_rd_addr_q;
   assign ram_wdata = lane_queue_word_q[lane_queue_head_q];
 
   // read pipeline, p1 rdata valid, p2 raw word held, p3 corrected entry
@@ -238,6 +235,39 @@ module jl_idx_lane #(
     end
   end
 
+  // next state
+  wire [PTR_W-1:0] lane_queue_head_d = lane_queue_head_q + {{(PTR_W - 1) {1'b0}}, lane_write};
+  wire [PTR_W-1:0] lane_queue_tail_d = lane_queue_tail_q + {{(PTR_W - 1) {1'b0}}, lane_push};
+  wire [CNT_W-1:0] lane_queue_count_d = lane_queue_count_q + {{(CNT_W - 1) {1'b0}}, lane_push} -
+      {{(CNT_W - 1) {1'b0}}, lane_write};
+  wire [CNT_W-1:0] lane_inflight_d = lane_inflight_q + {{(CNT_W - 1) {1'b0}}, lane_read} -
+      {{(CNT_W - 1) {1'b0}}, lane_write} - {{(CNT_W - 1) {1'b0}}, lane_skip};
+  reg [AW-1:0] lane_rd_addr_d;
+  reg [15:0] lane_rd_left_d;
+
+  always @(*) begin
+    lane_rd_addr_d = lane_rd_addr_q;
+    lane_rd_left_d = lane_rd_left_q;
+    if (start) begin
+      lane_rd_addr_d = start_addr;
+      lane_rd_left_d = start_entries;
+    end else if (lane_read) begin
+      lane_rd_addr_d = lane_rd_addr_q + 1'b1;
+      lane_rd_left_d = lane_rd_left_q - 16'd1;
+    end
+  end
+
+  // next cycle's RAM request, registered in jl_idx
+  // A push into the slot that becomes the head is forwarded to the address.
+  wire lane_want_write_d = (lane_queue_count_d != {CNT_W{1'b0}});
+  wire lane_want_read_d = (lane_rd_left_d != 16'd0) && (lane_inflight_d != INFLIGHT_MAX);
+  wire [AW-1:0] lane_head_addr_d = (lane_push && (lane_queue_tail_q == lane_queue_head_d)) ?
+      lane_addr_p3 : lane_queue_addr_q[lane_queue_head_d];
+
+  assign ram_want_d = lane_want_write_d || lane_want_read_d;
+  assign ram_we_d   = lane_want_write_d;
+  assign ram_addr_d = lane_want_write_d ? lane_head_addr_d : lane_rd_addr_d;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_queue_head_q  <= {PTR_W{1'b0}};
@@ -249,24 +279,12 @@ module jl_idx_lane #(
       lane_wait_q        <= {WAIT_W{1'b0}};
       lane_hold_q        <= 1'b0;
     end else begin
-      if (lane_push) begin
-        lane_queue_tail_q <= lane_queue_tail_q + 1'b1;
-      end
-      if (lane_write) begin
-        lane_queue_head_q <= lane_queue_head_q + 1'b1;
-      end
-      lane_queue_count_q <= lane_queue_count_q + {{(CNT_W - 1) {1'b0}}, lane_push} -
-          {{(CNT_W - 1) {1'b0}}, lane_write};
-      lane_inflight_q <= lane_inflight_q + {{(CNT_W - 1) {1'b0}}, lane_read} -
-          {{(CNT_W - 1) {1'b0}}, lane_write} - {{(CNT_W - 1) {1'b0}}, lane_skip};
-
-      if (start) begin
-        lane_rd_addr_q <= start_addr;
-        lane_rd_left_q <= start_entries;
-      end else if (lane_read) begin
-        lane_rd_addr_q <= lane_rd_addr_q + 1'b1;
-        lane_rd_left_q <= lane_rd_left_q - 16'd1;
-      end
+      lane_queue_tail_q  <= lane_queue_tail_d;
+      lane_queue_head_q  <= lane_queue_head_d;
+      lane_queue_count_q <= lane_queue_count_d;
+      lane_inflight_q    <= lane_inflight_d;
+      lane_rd_addr_q     <= lane_rd_addr_d;
+      lane_rd_left_q     <= lane_rd_left_d;
 
       // cycles waited for a free RAM cycle
       if (lane_want && !ram_free) begin

@@ -42,6 +42,7 @@ module jl_idx_chk (
   localparam int RD_LAT = 3;
   localparam logic [2:0] LANE_DEPTH = 3'd4;
   localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_INIT = 3'd1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -56,6 +57,9 @@ module jl_idx_chk (
   assert property (idx_req_hold_req |-> upd_idx_op_req);
   a_busy_while_op :
   assert property ((lane0_busy || lane1_busy) |-> idx_state_q != ST_IDLE);
+  // the RAM port registers take the init address for the whole of ST_INIT
+  a_idle_lanes_in_init :
+  assert property (idx_state_q == ST_INIT |-> !lane0_busy && !lane1_busy);
 
   // fixed read latency
   a_latency :
