@@ -389,7 +389,7 @@ module jl_upd #(
 
   jl_upd_mem #(
       .BF_WORD_AW(BF_WORD_AW)
-  ) u_mem (
+  ) u_cnt_mem (
       .clk             (clk),
       .rst_n           (rst_n),
       .mem_rd_valid    (upd_mem_rd_valid),

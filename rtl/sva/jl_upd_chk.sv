@@ -241,9 +241,9 @@ module jl_upd_chk #(
 
   // internal queues and tables
   a_mem_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) u_mem.mem_rd_count_q <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) u_cnt_mem.mem_rd_count_q <= 3'd4);
   a_mem_writes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) u_mem.mem_wr_count_q <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) u_cnt_mem.mem_wr_count_q <= 3'd4);
   a_reloc_nodes_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) u_reloc.reloc_count_q <= 8'd170);
   a_reloc_head_inside :
@@ -259,7 +259,7 @@ module jl_upd_chk #(
   a_one_bucket_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(upd_prb_req_q && u_reloc.reloc_prb_req));
   a_zeroing_only_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) u_mem.mem_zero_state_q != 3'd0 |-> upd_csr_init_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) u_cnt_mem.mem_zero_state_q != 3'd0 |-> upd_csr_init_busy);
 
   // fence: no on-chip write starts while older lookups are in flight
   logic chk_fence_clear;
