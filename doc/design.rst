@@ -264,6 +264,63 @@ an outstanding write waits for its response. Each beat a command changes is
 read and written once, even when several of the route's six filter bits
 share a word.
 
+Latency and timing as built
+---------------------------
+
+An unloaded lookup with one probe takes 18 cycles from acceptance to its
+response handshake. The stages are below. Each further probe of the same
+lookup adds about 8 cycles, because the lookup goes back through the
+lane's age pick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - intake, slot, index read and ECC (filter hashes in parallel)
+     - 4
+   * - filter ranks, window, bank queue, filter read and test,
+       reassembly (an empty bank queue is read on arrival, and a lookup
+       leaves in the cycle its last answer arrives)
+     - 7
+   * - probe pick, hash, bank grant, bucket read, ECC, compare
+     - 5
+   * - result into the head slot, response register
+     - 2
+
+The full-size synthesis (``make synth``) gives these worst slacks on ideal
+clocks at the slow corner. The negative ones are fanout nets to RAM macro
+pins that synthesis leaves unbuffered, and the synthesis tool's estimate
+with buffering meets the clock. A layout has not confirmed this.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack (ps)
+     - path
+   * - ``jl_idx``
+     - -1,365
+     - lookup select to the write enable of 48 macros
+   * - ``jl_bf``
+     - -159
+     - engine write data to the 32 filter banks
+   * - ``jl_csr``
+     - +21
+     -
+   * - ``jl_upd``
+     - +74
+     -
+   * - ``jl_prb``
+     - +149
+     -
+   * - ``jl_rob``
+     - +348
+     -
+   * - ``jl_req``
+     - +365
+     -
+
 Resets and errors
 -----------------
 

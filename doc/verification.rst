@@ -1,0 +1,149 @@
+Verification plan
+=================
+
+The block is verified against one transaction-level reference model, written
+from interface.rst without reading the RTL. Every top-level test runs the
+real ``jl_top`` with all bound checkers (``rtl/jl_sva.f``) in the simulator,
+on a fixed seed, and ends with ``TEST PASSED`` only when every check held.
+The hardest units also have testbenches of their own, each with its own
+behavioural model.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - file
+     - job
+   * - harness
+     - ``dv/tb/jl_tb_top.sv``
+     - clock, reset, the DUT, test dispatch by ``+TEST``, two watchdogs (a
+       lookup unanswered for 50,000 cycles, a command without status for
+       400,000 cycles)
+   * - reference model
+     - ``dv/tb/jl_tb_pkg.sv``
+     - a binary trie per family with a version history of the route table
+   * - route generator
+     - ``dv/tb/jl_tb_pkg.sv``
+     - lengths drawn from a histogram in ``dv/tests/cases/``, new prefixes
+       nested under existing shorter ones
+   * - scoreboard
+     - ``dv/tb/jl_tb_pkg.sv``
+     - every tag exactly once and in request order; every answer equal to the
+       model's answer under some table version current between the lookup's
+       acceptance and its response
+   * - lookup source and sink
+     - ``dv/tb/jl_tb_top.sv``
+     - full rate or random gaps, random response backpressure
+   * - control-plane host
+     - ``dv/tb/jl_tb_top.sv``
+     - AXI4-Lite accesses, commands and statuses
+   * - counter memory
+     - ``dv/tb/jl_tb_axi_mem.sv``
+     - sparse 256-bit AXI4 memory with random latency and stalls, a fixed
+       100-cycle mode, error injection by address or count, protocol checks
+   * - formats and backdoor
+     - ``dv/tb/jl_tb_fmt_pkg.sv``, ``dv/tb/jl_tb_backdoor.sv``
+     - H3, SECDED, markers and entry encoders from interface.rst; RAM access
+       for the table builder and for error injection
+
+A lookup may overlap a command, so its allowed answers are those of every
+table version from the last status seen before its acceptance to the last
+command accepted before its response. An error response is accepted only in
+tests that inject uncorrectable errors.
+
+Tests
+-----
+
+``make test`` runs every unit testbench and every line of
+``dv/tests/testlist.txt`` and ``dv/tests/testlist_perf.txt``. ``make perf``
+runs the full-size performance list ``dv/tests/testlist_perf_full.txt``,
+which takes hours in simulation and is not part of CI. A test named in
+``dv/tests/known_issues.txt`` still runs and reports, but does not fail CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - unit/idx
+     - index lookups during walks of every kind, /0 walks at one entry a
+       cycle, held cycles, ECC correction and records
+   * - unit/bf
+     - exact positive vectors and kinds in order, coalescing of same-word
+       queries, engine writes under load, parity positives, throughput
+   * - unit/prb
+     - longest-first probing against a model, duplicate copies during moves,
+       double-bit errors, engine preemption, credit returns
+   * - unit/upd
+     - statuses, relocations with every route always in one of its buckets,
+       write order, fence, counter arithmetic, AXI rules, initialisation
+   * - unit/rob, unit/csr
+     - in-order release under backpressure; every register, the seed window,
+       the error log, statistics, and the C header against the RTL map
+   * - t_smoke
+     - both families, short and long routes, /0, defaults, counter zeroing
+   * - t_equal_low_bits
+     - IPv4 and IPv6 routes with equal bits never match each other
+   * - t_cmd_status
+     - every malformed command, EXISTS, NOT_FOUND, modify, tags in order
+   * - t_churn_long, t_churn_mixed
+     - random inserts, deletes and modifies under full-rate lookups with
+       backpressure, every answer checked
+   * - t_cross_cmd
+     - design review R1: insert a longer route then delete a shorter one on
+       one /16 under lookups to it
+   * - t_zero_route
+     - a /0 route inserted and deleted in each family under traffic (65,536
+       index rewrites each way)
+   * - t_short_nested
+     - nested short routes in random orders, covering routes including /0
+       and none
+   * - t_cnt_error
+     - counter memory errors on reads and writes of inserts and deletes
+   * - t_reset
+     - reset in mid-traffic with a command, counter transactions and a
+       register access in flight, and an access on every port in the first
+       cycle after reset
+   * - t_random_init
+     - churn started from random register and RAM contents
+   * - t_regs
+     - reset values, access types, statistics after known traffic, interrupt
+   * - t_invariants
+     - every installed long route has its count, filter bits and mask bit,
+       and every filter bit with a nonzero counter is set
+   * - t_fmt_check
+     - the testbench's H3 and SECDED agree with the block
+   * - t_perf_lookup, t_perf_update
+     - lookup rate, probes per matching lookup and latency at full load
+   * - t_insert_rate, t_insert_fail
+     - inserts per cycle with a 100-cycle memory, load at the first failed
+       insert
+   * - t_kick_bound
+     - an insert that hits its relocation bound leaves every bucket unchanged
+   * - t_ecc_double, t_parity, t_saturation
+     - uncorrectable and corrected errors, filter parity repair, saturated
+       counters followed by deletes
+   * - t_eq4_bound
+     - lookups positive at every length, alone and filling every slot, within
+       1,024 cycles
+
+Performance workload
+--------------------
+
+The performance targets use the route length histogram in
+``dv/tests/cases/route_lengths.txt``: 70% IPv4 routes, mostly /24 with
+/16 to /23 behind it, and 30% IPv6 routes, mostly /48, /32 and /44. A full
+table is 524,288 generated routes offered to the hash table through the
+testbench's table builder, with every placeable route kept and the load
+printed. Lookups go 85% to addresses under installed routes.
+
+Not yet in place
+----------------
+
+Line and branch coverage, cover points and covergroups are not collected.
+The testbench builds in Verilator, but a full build with every test and
+checker does not compile there yet. Formal proofs are in ``formal/`` and
+cover a subset of units (formal/README.rst).
