@@ -11,7 +11,7 @@ TB_LIST := dv/tb/tb.f
 BUILD := build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1800
 UNITS := jl_req jl_idx jl_bf jl_prb jl_rob jl_upd jl_csr
 MUTANT_UNITS ?=
 

@@ -98,6 +98,9 @@ which takes hours in simulation and is not part of CI. A test named in
    * - t_zero_route
      - a /0 route inserted and deleted in each family under traffic (65,536
        index rewrites each way)
+   * - t_walk_rate
+     - lookups per cycle while a walk runs with every lookup on the index
+       RAM that the walk needs, against 0.93
    * - t_short_nested
      - nested short routes in random orders, covering routes including /0
        and none

@@ -268,6 +268,7 @@ module tb;
   int src_gap_percent = 0;
   int src_hit_percent = 50;
   int src_family = -1;
+  int src_top16_parity = -1;
   int src_pool_percent = 0;
   jl_route src_pool[$];
 
@@ -323,7 +324,9 @@ module tb;
         lookup_tag++;
       end else if (src_on && int'($urandom_range(99)) >= src_gap_percent) begin
         automatic bit family = src_family < 0 ? 1'($urandom) : 1'(src_family);
-        s_lkp_tdata <= lookup_data(family, key_address(family, random_key(family)), lookup_tag);
+        automatic bit [63:0] key = random_key(family);
+        if (src_top16_parity >= 0) key[48] = 1'(src_top16_parity);
+        s_lkp_tdata <= lookup_data(family, key_address(family, key), lookup_tag);
         lkp_presented_id = -1;
         lkp_presenting = 1;
         lookup_tag++;
@@ -746,6 +749,7 @@ module tb;
   `include "t_churn.svh"
   `include "t_cross_cmd.svh"
   `include "t_zero_route.svh"
+  `include "t_walk_rate.svh"
   `include "t_short_nested.svh"
   `include "t_cnt_error.svh"
   `include "t_reset.svh"
@@ -796,6 +800,7 @@ module tb;
       "t_churn_mixed": t_churn_mixed();
       "t_cross_cmd": t_cross_cmd();
       "t_zero_route": t_zero_route();
+      "t_walk_rate": t_walk_rate();
       "t_short_nested": t_short_nested();
       "t_cnt_error": t_cnt_error();
       "t_reset": t_reset();
