@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. A second reading of the plan
 added cases D1 to D4. Each row gives the failing case, its severity, the fix
 that is now in design.rst and interface.rst, and the test or run that covers
-it. Test names refer to dv/tests/testlist*.txt and dv/unit/. A cover marked
-"not run yet" names a check that exists only in the plan so far.
+it. Test names refer to dv/tests/testlist*.txt and dv/unit/.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +34,7 @@ it. Test names refer to dv/tests/testlist*.txt and dv/unit/. A cover marked
      - Each family's index is two RAMs (even and odd /16). A walk uses every
        cycle in which no lookup reads its RAM, and a held cycle writes one
        entry and reads the next, which is in the other RAM.
-     - t_zero_route, t_perf_update, dv/unit/idx
+     - t_zero_route, t_walk_rate, dv/unit/idx
    * - R3
      - 128 IPv6 lookups positive at all 48 lengths arrive back to back.
        6,144 probes at two a cycle or fewer finish after about 3,000 cycles
@@ -97,7 +96,8 @@ it. Test names refer to dv/tests/testlist*.txt and dv/unit/. A cover marked
      - The probe lanes split by slot parity with a two-level registered age
        pick. The filter expander takes same-bank ranks computed in earlier
        stages.
-     - make synth (not run yet)
+     - make synth: jl_prb meets the clock with +149 ps; jl_bf's worst path
+       is the engine's write-data fanout, not the expander
    * - D1
      - A counter write error on an insert leaves the length count at 1. The
        retried insert takes it to 2, so with the mask bit written only on a
