@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Runs the proofs of this folder (all, or those named) with one line per task.
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+out=${FORMAL_OUT:-$here/../build/formal}
+limit=${FORMAL_LIMIT:-900}
+passed=0
+failed=0
+
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+cd "$here"
+
+# all proofs, or those named on the command line
+if [ $# -gt 0 ]; then
+  files=$(printf '%s.sby ' "$@")
+else
+  files=$(ls *.sby)
+fi
+
+for sby_file in $files; do
+  proof=${sby_file%.sby}
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$/d;s/[[:space:]].*//;p}' "$sby_file")
+  for task in ${tasks:-""}; do
+    name=$proof${task:+_$task}
+    dir=$out/$name
+    start=$(date +%s)
+    timeout "$limit" sby -f -d "$dir" "$sby_file" $task >"$out/$name.log" 2>&1
+    code=$?
+    seconds=$(($(date +%s) - start))
+
+    # sby reports PASS only when every property was decided
+    status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$name.log" | tail -n 1)
+    if [ "$code" -eq 124 ]; then
+      status=TIMEOUT
+    fi
+    mode=$(sed -n "s/^\(${task:+$task: }\)\{0,1\}mode \([a-z]*\)$/\2/p" "$sby_file" | head -n 1)
+    depth=$(sed -n "s/^\(${task:+$task: }\)\{0,1\}depth \([0-9]*\)$/\2/p" "$sby_file" | head -n 1)
+    if [ "$code" -eq 0 ] && [ "$status" = PASS ]; then
+      passed=$((passed + 1))
+      verdict=pass
+    else
+      failed=$((failed + 1))
+      verdict=FAIL
+    fi
+    printf '%-22s %-6s %-6s depth %-4s %5ss  %s (%s)\n' "$name" "$verdict" "${mode:-?}" "${depth:--}" \
+      "$seconds" "${status:-ERROR}" "$name.log"
+  done
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
