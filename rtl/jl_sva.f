@@ -6,3 +6,5 @@ rtl/sva/jl_req_chk.sv
 rtl/sva/jl_rob_chk.sv
 rtl/sva/jl_top_chk.sv
 rtl/sva/jl_upd_chk.sv
+rtl/sva/jl_fifo_chk.sv
+rtl/sva/jl_skid_chk.sv

@@ -126,6 +126,32 @@ module jl_req_chk (
 
   c_held :
   cover property (req_held);
+  // exact credit balances
+  logic [12:0] work_taken_q;
+  logic [ 8:0] slots_taken_q;
+  logic [ 3:0] bufs_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_taken_q  <= '0;
+      slots_taken_q <= '0;
+      bufs_taken_q  <= '0;
+    end else begin
+      work_taken_q  <= work_taken_q + 13'(req_reserve) - 13'(bf_req_pcredit_ret) - 13'(prb_req_pcredit_ret);
+      slots_taken_q <= slots_taken_q + 9'(req_accept) - 9'(rob_req_free_valid);
+      bufs_taken_q <= bufs_taken_q + 4'(req_accept) - 4'(bf_req_buf_free);
+    end
+  end
+
+  a_hold_granted :
+  assert property (idx_req_hold_req && chk_since_q >= chk_share |-> req_held);
+  a_work_exact :
+  assert property (13'(req_outstanding_q) == work_taken_q + 13'(req_ret_q));
+  a_slots_exact :
+  assert property (9'(req_inflight_q) == slots_taken_q);
+  a_buf_exact :
+  assert property (req_buf_q + bufs_taken_q == 4'd8);
+
   c_full :
   cover property (s_lkp_tvalid && req_inflight_q == SLOTS);
 

@@ -4,6 +4,8 @@ module jl_rob_chk (
     input wire         rst_n,
     input wire         req_rob_alloc_valid,
     input wire [  6:0] req_rob_alloc_slot,
+    input wire [ 15:0] req_rob_alloc_tag,
+    input wire         req_rob_alloc_family,
     input wire         bf_rob_valid,
     input wire [  6:0] bf_rob_slot,
     input wire [  1:0] bf_rob_kind,
@@ -117,31 +119,72 @@ module jl_rob_chk (
   a_stat_per_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) rob_stat_rsp == rob_req_free_valid);
 
+  // release order against a model of the allocations
+  logic [ 6:0] accept_slot_q;
+  logic [ 7:0] out_count_q;
+  logic [15:0] tag_model_q                                                          [128];
+  logic        family_model_q                                                       [128];
+  wire         rsp_fire = m_rsp_tvalid && m_rsp_tready;
+  wire         oldest_filled = (out_count_q != '0) && !rob_pending_q[accept_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_slot_q <= '0;
+      out_count_q   <= '0;
+    end else begin
+      accept_slot_q <= accept_slot_q + 7'(rsp_fire);
+      out_count_q   <= out_count_q + 8'(req_rob_alloc_valid) - 8'(rsp_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_rob_alloc_valid) begin
+      tag_model_q[req_rob_alloc_slot]    <= req_rob_alloc_tag;
+      family_model_q[req_rob_alloc_slot] <= req_rob_alloc_family;
+    end
+  end
+
+  a_out_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count_q <= 8'd128);
+  a_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_tvalid |-> oldest_filled);
+  a_rsp_tag_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rsp_tvalid |-> m_rsp_tdata[15:0] == tag_model_q[accept_slot_q]
+                       && m_rsp_tdata[46] == family_model_q[accept_slot_q]);
+  a_head_near :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_prb_head - accept_slot_q) <= 7'd2);
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oldest_filled && m_rsp_tready && !rsp_fire ##1 m_rsp_tready |-> rsp_fire);
+
 endmodule
 
 bind jl_rob jl_rob_chk u_rob_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .req_rob_alloc_valid(req_rob_alloc_valid),
-    .req_rob_alloc_slot (req_rob_alloc_slot),
-    .bf_rob_valid       (bf_rob_valid),
-    .bf_rob_slot        (bf_rob_slot),
-    .bf_rob_kind        (bf_rob_kind),
-    .prb_rob0_valid     (prb_rob0_valid),
-    .prb_rob0_slot      (prb_rob0_slot),
-    .prb_rob0_kind      (prb_rob0_kind),
-    .prb_rob1_valid     (prb_rob1_valid),
-    .prb_rob1_slot      (prb_rob1_slot),
-    .prb_rob1_kind      (prb_rob1_kind),
-    .m_rsp_tvalid       (m_rsp_tvalid),
-    .m_rsp_tready       (m_rsp_tready),
-    .m_rsp_tdata        (m_rsp_tdata),
-    .rob_req_free_valid (rob_req_free_valid),
-    .rob_prb_head       (rob_prb_head),
-    .rob_upd_pending    (rob_upd_pending),
-    .rob_stat_rsp       (rob_stat_rsp),
-    .rob_alloc_q        (rob_alloc_q),
-    .rob_pending_q      (rob_pending_q),
-    .rob_head_onehot_q  (rob_head_onehot_q),
-    .rob_take           (rob_take)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .req_rob_alloc_valid (req_rob_alloc_valid),
+    .req_rob_alloc_slot  (req_rob_alloc_slot),
+    .req_rob_alloc_tag   (req_rob_alloc_tag),
+    .req_rob_alloc_family(req_rob_alloc_family),
+    .bf_rob_valid        (bf_rob_valid),
+    .bf_rob_slot         (bf_rob_slot),
+    .bf_rob_kind         (bf_rob_kind),
+    .prb_rob0_valid      (prb_rob0_valid),
+    .prb_rob0_slot       (prb_rob0_slot),
+    .prb_rob0_kind       (prb_rob0_kind),
+    .prb_rob1_valid      (prb_rob1_valid),
+    .prb_rob1_slot       (prb_rob1_slot),
+    .prb_rob1_kind       (prb_rob1_kind),
+    .m_rsp_tvalid        (m_rsp_tvalid),
+    .m_rsp_tready        (m_rsp_tready),
+    .m_rsp_tdata         (m_rsp_tdata),
+    .rob_req_free_valid  (rob_req_free_valid),
+    .rob_prb_head        (rob_prb_head),
+    .rob_upd_pending     (rob_upd_pending),
+    .rob_stat_rsp        (rob_stat_rsp),
+    .rob_alloc_q         (rob_alloc_q),
+    .rob_pending_q       (rob_pending_q),
+    .rob_head_onehot_q   (rob_head_onehot_q),
+    .rob_take            (rob_take)
 );
