@@ -29,7 +29,7 @@ PNR_DIR = $(BUILD)/pnr
 
 include tools/tools.mk
 
-.PHONY: check lint elab test flow-home synth pnr mutants mutants-draw coverage formal tool-versions clean
+.PHONY: check lint elab test perf flow-home synth pnr mutants mutants-draw coverage formal tool-versions clean
 
 check: lint elab test
 
@@ -109,8 +109,12 @@ mutants:
 	  --unit-build-cmd '$(SIM_UNIT_BUILD_CMD)' --top-build-cmd '$(SIM_TOP_BUILD_CMD)' \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
+# formal proofs of the small units
+formal:
+	bash formal/run.sh
+
 # not built yet
-coverage formal:
+coverage:
 	@echo "$@: not built yet" >&2
 	@exit 1
 
