@@ -434,6 +434,7 @@ module tb;
   // parity reports and error records
   int perr_reports;
   int err_records;
+  int bank_records[NB];
   always @(posedge clk) begin
     if (rst_n) begin
       if (bf_upd_perr_valid && upd_bf_perr_ready) begin
@@ -446,6 +447,7 @@ module tb;
       end
       if (bf_err_valid) begin
         err_records++;
+        bank_records[bf_err_rec[36:32]]++;
         if (bf_err_rec[31:0] !== {4'd0, 4'd0, 4'd3, 4'd2, 16'd0} ||
             bf_err_rec[63:49] !== '0 ||
             !bad_word[bf_err_rec[36:32]][bf_err_rec[48:37]%WORDS]) begin
@@ -708,6 +710,43 @@ module tb;
     end
     run_traffic(MODE_PARITY, 2000, rate_parity);
     drain();
+
+    // one lookup reading bad words in two banks gives one record for each
+    for (int n = 0; n < 8; n++) begin
+      automatic int first = $urandom_range(bad_list_bank.size() - 1);
+      automatic int second = first;
+      automatic int bank_a = bad_list_bank[first];
+      automatic int bank_b;
+      automatic int before_a;
+      automatic int before_b;
+      automatic int before_all;
+      while (bad_list_bank[second] == bank_a) second = $urandom_range(bad_list_bank.size() - 1);
+      bank_b = bad_list_bank[second];
+      fixed_lk = make_lookup();
+      fixed_lk.family = 1'b1;
+      fixed_lk.unc = 1'b0;
+      fixed_lk.mask = '0;
+      fixed_lk.mask[5] = 1'b1;
+      fixed_lk.mask[30] = 1'b1;
+      fixed_lk.hash[5*HW+:17] = {bad_list_word[first][11:0], bank_a[4:0]};
+      fixed_lk.hash[30*HW+:17] = {bad_list_word[second][11:0], bank_b[4:0]};
+      before_a = bank_records[bank_a];
+      before_b = bank_records[bank_b];
+      before_all = err_records;
+      gen_mode = MODE_IDENTICAL;
+      gen_enable <= 1;
+      @(posedge clk);
+      gen_enable <= 0;
+      @(posedge clk);
+      drain();
+      if (bank_records[bank_a] - before_a != 1 || bank_records[bank_b] - before_b != 1 ||
+          err_records - before_all != 2) begin
+        $error("banks %0d and %0d gave %0d and %0d records, %0d in all", bank_a, bank_b,
+               bank_records[bank_a] - before_a, bank_records[bank_b] - before_b,
+               err_records - before_all);
+        errors++;
+      end
+    end
 
     // end checks
     if (credit_sum != reserved_sum - pos_sum) begin

@@ -99,6 +99,8 @@ module tb;
   int result_pct;
   int max_delay;
   bit draining;
+  bit head_due;
+  int head_bypasses;
   logic [47:0] last_data;
   logic last_stalled;
   logic [1:0] stat_kind_q[$];
@@ -187,6 +189,15 @@ module tb;
       int order[3];
       int candidates[$];
 
+      // head bypass
+      // A head result written while the output is empty is on m_rsp in the
+      // next cycle, because it goes to the skid buffer as it arrives.
+      if (head_due) begin
+        head_bypasses++;
+        if (!m_rsp_tvalid) fail("head result was not forwarded in the cycle it arrived");
+      end
+      head_due = 1'b0;
+
       // pending vector
       for (int i = 0; i < SLOTS; i++) begin
         if (rob_upd_pending[i] !== (m_state[i] == S_WAIT)) begin
@@ -268,6 +279,10 @@ module tb;
         end
       end
 
+      for (int p = 0; p < 3; p++) begin
+        if (res_valid[p] && res_slot[p] == 7'(rsp_seq % SLOTS) && !m_rsp_tvalid) head_due = 1'b1;
+      end
+
       m_rsp_tready = draining || ($urandom_range(99) < ready_pct);
     end
   end
@@ -292,6 +307,8 @@ module tb;
     stat_pulses = 0;
     draining = 1'b0;
     last_stalled = 1'b0;
+    head_due = 1'b0;
+    head_bypasses = 0;
     for (int i = 0; i < SLOTS; i++) m_state[i] = S_FREE;
     req_rob_alloc_valid = 1'b0;
     for (int p = 0; p < 3; p++) res_valid[p] = 1'b0;
@@ -366,6 +383,7 @@ module tb;
     stat_kind_q.delete();
     stat_long_q.delete();
     last_stalled = 1'b0;
+    head_due = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     alloc_limit = 3000;
@@ -377,6 +395,7 @@ module tb;
     if (stat_pulses != responses) fail("statistics count differs");
     if (kinds_seen[0] == 0 || kinds_seen[1] == 0 || kinds_seen[2] == 0)
       fail("a result kind was never seen");
+    if (head_bypasses == 0) fail("no head result arrived at an empty output");
 
     if (errors == 0) begin
       $display("tb_rob: %0d responses checked", checked + responses);
