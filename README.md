@@ -76,10 +76,12 @@ two-choice cuckoo hash table.
 The test command is `make test`. It runs every unit testbench and every
 top-level test of `dv/tests/testlist.txt` and `dv/tests/testlist_perf.txt`
 and ends with a line `N passed, N failed`. `.ci/run` runs `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants`. The other
-targets are `make perf` (performance targets at full size, hours),
-`make synth` (full-size synthesis) and `make pnr` (layout, see the known
-issues). The tools and the step each one runs are described in
+`make elab`, `make test` and `make formal`. The other targets are
+`make mutants` (the 30 drawn faults of `dv/mutants/mutants.tsv`, each
+applied to a copy of the RTL and run against its test), `make perf`
+(performance targets at full size, hours), `make synth` (full-size
+synthesis) and `make pnr` (layout). `make coverage` is not built yet and
+fails. The tools and the step each one runs are described in
 tools/README.rst.
 
 ## Measured results
@@ -129,6 +131,17 @@ does not (see the known issues).
   on a small stand-in block. At reduced table sizes the design is still
   about 1 million cells, most of it the 32 filter bank queues, so a layout
   needs smaller logic or a unit-by-unit run, which is not set up.
+- `make mutants` fails, so it is not in CI. Of the 30 drawn faults, 20
+  are killed by their tests and 4 are proved equivalent with eqy
+  (formal/mutants/). The other 6 change reset values of registers that
+  are written before they are read, or address bits that the counter
+  memory master drops. They are equivalent by the reasons written in
+  formal/mutants/README.rst but not proved, which is more than the two
+  waivers allowed.
+- Formal proofs cover the FIFO, skid buffer, reorder buffer, intake
+  credits and probe bank arbitration (unbounded), and the probe unit only
+  to a depth of 11 cycles (formal/README.rst). The filter unit, index and
+  update engine have no proofs.
 - Line and branch coverage and cover points are not collected. The
   testbench compiles in Verilator, but the full build with every test does
   not finish compiling in reasonable time.
