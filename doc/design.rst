@@ -199,6 +199,20 @@ jl_upd to jl_prb
    in a cycle when no probe uses it, or ahead of the probes after 16 cycles
    of waiting. ``upd_prb_init_req`` writes every entry empty.
 
+Timing at the boundaries
+   ``rob_req_free_valid`` pulses the cycle after the response handshake,
+   and a lookup accepted in cycle t is in ``rob_upd_pending`` from t+2, so
+   the engine keeps retaking its fence snapshot for a few cycles after its
+   last write. Credit returns are registered in ``jl_req`` and count one
+   cycle late. ``jl_idx`` gives ``done`` the cycle after its last write and
+   ignores a request in the cycle after ``done``. A SHORT_DEL without a
+   covering route writes the short match as invalid with length 0 and next
+   hop 0. An uncorrectable entry read by a lookup is presented with short
+   valid 0 and an empty mask. The ``*_stat_*`` events of ``jl_req``,
+   ``jl_bf`` and ``jl_prb`` are registered and may trail their event by up
+   to three cycles, and ``bf_stat_positives`` counts a lookup's positive
+   lengths when it is released.
+
 Error records and statistics
    ``*_err_valid`` with a 64-bit ``*_err_rec`` (word 1 in bits 63:32, word 0
    in 31:0, as in interface.rst) carries at most one record per unit per
