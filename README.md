@@ -97,6 +97,7 @@ the response channel is always ready.
 | lookups per cycle, no updates | 0.99 or more | 0.9978 | perf (t_perf_lookup) |
 | lookups per cycle, updates running | 0.93 or more | 0.9980 (203 commands beside 200,000 lookups, no held cycle needed) | perf (t_perf_update) |
 | lookups per cycle while a /4 walk runs, all lookups on one index RAM | 0.93 or more | 0.9445 | test (t_walk_rate) |
+| lookups per cycle while a /0 walk runs (65,536 rewrites, 1.16 million cycles), all lookups on one index RAM | 0.93 or more | 0.9444 | perf (t_walk_rate) |
 | hash probes per matching lookup | 1.02 or less | 0.9326 (1.0053 for lookups matched above /16) | perf (t_perf_lookup) |
 | equation (3) prediction | | 1.0007 with f = 0.000459 from equation (6), 1.0055 with the measured f = 0.00339 | perf (t_perf_lookup) |
 | mean candidate lengths above the match | | 1.624 | perf (t_perf_lookup) |
@@ -151,8 +152,8 @@ does not (see the known issues).
 - The lookup rate with updates running at full load was measured with
   random traffic, under which index walks always found free cycles and
   intake was never held. The adversarial case, every lookup on the index
-  RAM that a walk needs, is measured on a /4 walk (t_walk_rate). The same
-  test on a /0 walk is in the full-size list.
+  RAM that a walk needs, is measured by t_walk_rate on a /4 walk in CI and
+  on a /0 walk in the full-size list.
 - An uncorrectable index entry is not rebuilt. Every lookup under that
   /16 answers with the error flag until the table is initialised again.
 - `jl_bf` logs one parity record per cycle, and a second parity error in
