@@ -176,10 +176,21 @@ jl_upd to jl_idx
    SHORT_MOD writes ``_nh`` where it is valid with length ``_len``. MASK_SET
    and MASK_CLR set or clear mask bit ``_mask_idx`` of entry ``_top16``.
    Mask bits are never changed by a walk. An entry that reads with an
-   uncorrectable error is left as it is and logged. The walk uses every
-   cycle in which no lookup reads the RAM it needs. A read and the write of
-   the same entry are separate RAM cycles, and a held cycle writes one
-   entry and reads the next, which is in the other RAM.
+   uncorrectable error is left as it is, logged and reported for repair.
+   CHECK reads entry ``_top16`` and returns ``idx_upd_op_bad`` with
+   ``done``, set when the entry read with an uncorrectable error. WRITE
+   writes entry ``_top16`` whole with fresh check bits: short part
+   (``_cover_valid``, ``_cover_len``, ``_cover_nh``) and mask ``_mask``,
+   whatever its read gave. CHECK and WRITE neither log nor report the
+   entry. The walk uses every cycle in which no lookup reads the RAM it
+   needs. A read and the write of the same entry are separate RAM cycles,
+   and a held cycle writes one entry and reads the next, which is in the
+   other RAM.
+
+jl_idx to jl_upd
+   ``idx_upd_bad_valid`` with ``_family`` and ``_top16``, and
+   ``upd_idx_bad_ready``, is the queue of index entries that read with an
+   uncorrectable error (see Index repair).
 
 jl_upd to jl_bf
    ``upd_bf_wr_req`` writes word ``_word`` of bank ``_bank`` with ``_data``
@@ -278,6 +289,138 @@ an outstanding write waits for its response. Each beat a command changes is
 read and written once, even when several of the route's six filter bits
 share a word.
 
+Index repair
+------------
+
+An index entry that reads with an uncorrectable error cannot be corrected
+from its check bits, but everything it holds can be derived again from state
+the engine owns. Its mask is the set of nonzero length counts of its family
+and /16 in counter memory, and its short part is the longest route of length
+16 or less that covers the /16, which the hash table holds. The engine
+rebuilds such an entry between commands and writes it back whole, in the way
+it rewrites a filter word with bad parity. Until then every lookup under the
+/16 is answered with the error flag.
+
+Detection and the report queue
+   ``jl_idx`` reports every uncorrectable read of an entry by a lookup, and
+   by a walk or mask update, as (family, /16) into a valid/ready queue of
+   four (``idx_upd_bad_*``). At most one report enters per cycle, the
+   lookup's first, then lane 0, then lane 1. A report equal to one already
+   queued is not queued again, so a stream of lookups to one bad /16 takes
+   one place. A report that finds the queue full, or loses to another in the
+   same cycle, is dropped. It is not lost for good: the entry stays
+   uncorrectable, and the next lookup or walk that reads it reports it
+   again. An entry that is never read again affects no answer. The error
+   record is logged as before, whether or not the report is queued. INIT
+   empties the queue, since every entry is rewritten.
+
+Choosing the next job
+   The engine starts a repair only from its idle state, never inside a
+   command, so no command's writes fall between a repair's reads and its
+   write. In the idle state it takes, in this order: initialisation, a
+   filter parity report, an index repair, a command. A command that is
+   waiting goes ahead of the next repair once a repair has run since the
+   last command was accepted (``upd_fix_yield_q``), so reports that keep
+   coming cannot hold commands off. A command that arrives during a repair
+   waits for it to finish, which ``s_cmd_tready`` shows. A repair is taken
+   from the retry slot when its wait has run out, otherwise from the head of
+   the queue. A queued report of the entry in the retry slot is popped and
+   discarded.
+
+Steps of a repair
+   #. Check. Index op CHECK reads the entry. If it reads without an
+      uncorrectable error the report is stale, because a repair or INIT
+      rewrote the entry after the report was made, and the repair ends
+      there without a write.
+   #. Mask. The engine reads the length counts of the (family, /16), ``n``
+      single beats at ``LCNT_BASE + 256 * (family * 65536 + top16) + 32 *
+      k``, with ``n`` 2 for IPv4 (lengths 17 to 32) and 6 for IPv6 (17 to
+      64), up to four outstanding. Mask bit ``8k + j`` is set when count
+      ``j`` of beat ``k`` (bits ``32j+31:32j``) is nonzero. The reads come
+      first because a counter memory error then ends the repair before the
+      long search.
+   #. Short part. The engine runs the covering search of a short delete
+      with the key (family, L, top16 followed by zeros) at L = 16, 15 down
+      to 0, reading both candidate buckets at each length. The first length
+      with a clean match gives (valid, L, next hop). No match down to 0
+      gives the empty short part (valid 0, length 0, next hop 0).
+   #. Fence. As before a command's first on-chip write, the engine waits
+      until every lookup accepted before the previous on-chip write has its
+      result.
+   #. Write. Index op WRITE writes the entry whole with fresh check bits.
+      Its lane reads the entry first, like any walk, and writes whatever
+      the read gave.
+   #. Snapshot. The fence snapshot is retaken after the write, as after a
+      parity rewrite, and ``upd_stat_rebuild`` pulses.
+
+Errors and retry
+   A repair fails, and writes nothing, when a length-count read returns
+   SLVERR or DECERR, or when a length in the search has no clean match and
+   an uncorrectable entry in either bucket. That entry might hold the route
+   of that length, and a rebuilt short part could then give a wrong next hop
+   without the error flag, so we leave the index entry bad. The memory error
+   is logged by ``jl_upd_mem`` and sets MEM_ERR and CNT_STALE, and the hash
+   entry is logged by ``jl_prb`` as for any engine read. The failed entry
+   goes to the one-entry retry slot, and its repair starts again
+   ``JL_FIX_RETRY_WAIT`` (1,024) cycles later. The wait keeps a persistent
+   error, such as a hash entry that only Clear entry can mend, from taking
+   the engine away from commands. If the slot is already taken, the failed
+   entry is dropped and is reported again on its next read. A mask is never
+   written from a failed read, because the write step is reached only when
+   all ``n`` responses were OKAY. INIT clears the retry slot.
+
+What a lookup sees
+   Before the write the entry reads uncorrectable. The lookup gets short
+   valid 0 and an empty mask from ``jl_idx``, is answered with the error
+   flag, logs a record and, unless a report of the entry is already queued,
+   reports it. The write is one RAM write of the whole word, and a lookup
+   whose index read comes after it sees the rebuilt entry. No command runs
+   between the check and the write, so the counts and buckets read are
+   those of the current table. The short part is then exactly what the
+   commands would have left, and the mask has a bit for every length with a
+   route, plus bits of counts left too high by counter memory errors, which
+   the specification allows. The engine's own reads of the entry (CHECK and
+   the read of WRITE) are neither logged nor reported again.
+
+Bound from detection to repair
+   Take a report that reaches an idle engine with the queue otherwise empty,
+   no command arriving, no error during the repair, and no on-chip write in
+   the 1,024 cycles before, so the fence is already clear. From the cycle
+   the lookup's error record leaves ``jl_idx`` to the cycle of the RAM
+   write, the repair takes at most
+
+   ``T = 3 + T_check + T_mask(n) + 17 * T_len + T_write``
+
+   .. list-table::
+      :header-rows: 1
+
+      * - term
+        - bound (cycles)
+        - what it covers
+      * - ``T_check``
+        - ``8 + W``
+        - op request, one lane read, decode, ``done``
+      * - ``T_mask(n)``
+        - ``2n + ceil(n/4) * (M + 1) + 3``
+        - ``n`` reads, one address every two cycles, four outstanding
+      * - ``T_len``
+        - ``6 + 2 * (B + 4)``
+        - key hash (4), two bucket reads, compare and decision
+      * - ``T_write``
+        - ``10 + 2W``
+        - op request, lane read, decode, queued write
+
+   ``M`` is the counter memory latency, from ``arvalid`` to the matching
+   ``rvalid`` with ``rready`` high. ``W`` is the wait for a cycle of the
+   entry's index RAM that no lookup uses, 0 without lookups to that RAM and
+   at most ``JL_HOLD_WAIT + WRITE_SHARE + 2`` under full lookup traffic to
+   it. ``B`` is the wait for a hash-table bank, at most ``JL_HOLD_WAIT``
+   (16). Without lookups, an IPv6 entry with M = 10 takes at most
+   ``3 + 8 + 37 + 17 * 14 + 10 = 296`` cycles, and an IPv4 entry at most
+   ``3 + 8 + 18 + 238 + 10 = 277``. Each report queued ahead adds one
+   repair, and a fence still open after a recent write adds its wait, at
+   most the 1,024-cycle lookup bound.
+
 Latency and timing as built
 ---------------------------
 
@@ -342,4 +485,6 @@ There is one clock and one active-low reset, asserted asynchronously and
 released through ``jl_rst_sync``. Reset clears all control state but not
 the RAMs. SECDED corrects single-bit errors on every read and flags double
 errors. A bad filter parity makes the query positive, is logged, and the
-word is rewritten from its counters between commands.
+word is rewritten from its counters between commands. An uncorrectable index entry is
+rebuilt from the length counts and the hash table between commands (Index
+repair).

@@ -353,8 +353,8 @@ either order.
      - STATUS
      - RO
      - 0
-     - bit 0 INIT_BUSY, bit 1 INITIALISED, bit 2 ENGINE_BUSY (a command or
-       initialisation is running), bit 3 CNT_STALE (a counter memory error
+     - bit 0 INIT_BUSY, bit 1 INITIALISED, bit 2 ENGINE_BUSY (a command,
+       a repair or initialisation is running), bit 3 CNT_STALE (a counter memory error
        has occurred since the last initialisation, with or without
        INIT_SKIP_CNT)
    * - 0x010
@@ -453,7 +453,7 @@ either order.
      - WO
      - 0
      - write bit 0 as 1 to clear every statistics counter
-   * - 0x100 to 0x18C
+   * - 0x100 to 0x190
      - statistics
      - RO
      - 0
@@ -538,6 +538,8 @@ Statistics counters
    * - 0x18C
      - errors detected in the same cycle as another error of the same unit
        and therefore not logged
+   * - 0x190
+     - index entries rebuilt and rewritten by a repair
 
 Error log
 ~~~~~~~~~
@@ -569,6 +571,69 @@ Reading LOG_WORD1 pops the oldest record. Each record is two words.
 
 Other bits of word 0 are 0. Every detected error sets its ERR_STATUS bit
 and updates its statistics counter, whether logged or not.
+
+Index entry repair
+------------------
+
+An index entry that reads with an uncorrectable error is rebuilt and
+rewritten by the block, with no software action and no effect on lookups
+beyond the error responses that the bad entry already causes. Index entries
+and their check bits are described under Hashing and table formats.
+
+* Until the entry is rewritten, every lookup in its family whose address
+  falls under its /16 is answered with the error flag, sets ERR_STATUS bit
+  IDX_UNCORR, counts at 0x174 and logs a record (memory index IPv4 or IPv6,
+  kind uncorrectable, agent lookup, location the /16), as before.
+* A lookup, a short-route walk or a mask update that reads the bad entry
+  reports it for repair. A report that cannot be queued (four are queued
+  already, or another entry was reported in the same cycle) is dropped, and
+  the entry is reported again at its next read. An entry that is never read
+  again is not repaired until it is read.
+* The rebuilt entry has the short part of the longest installed route of
+  length 16 or less in the family that covers the /16 (empty if there is
+  none), and mask bit ``i`` set exactly when the length count of (family,
+  /16, length ``17 + i``) is nonzero. It is written in one RAM write with
+  fresh check bits, and statistics counter 0x190 counts it.
+* A repair runs between commands, never inside one. While it runs,
+  STATUS.ENGINE_BUSY is set and ``s_cmd_tready`` is low. When a command is
+  waiting, at most one repair runs before it (filter parity rewrites also go
+  ahead of commands, as before).
+* A repair reads the length counts of its (family, /16): 2 beats for IPv4
+  and 6 for IPv6, from ``LCNT_BASE + 256 * (family * 65536 + top16)``
+  upward, single-beat reads as for commands, and it writes no counter. A
+  read that returns SLVERR or DECERR sets MEM_ERR and STATUS.CNT_STALE,
+  counts at 0x184 and logs a record (agent engine), and the entry is left
+  bad. A length with no clean match and an uncorrectable hash-table entry in
+  either candidate bucket also leaves the entry bad. A repair that left its
+  entry bad is tried again 1,024 cycles later, and again after each further
+  failure, until it succeeds or the table is initialised. Only one failed
+  entry waits for its retry at a time; a further failed entry is repaired
+  when it is read again.
+* The engine's own reads of the entry during a repair are not logged and
+  not counted at 0x174.
+* Relative to lookups, the repair write is an on-chip write of the engine:
+  it follows the fence rule of commands, and a lookup overlaps at most one
+  command or repair write. A repair never changes the route table, so every
+  answer stays one that the table gave before or after each command.
+
+Repair time
+~~~~~~~~~~~
+
+With no command arriving, no other repair waiting, no error during the
+repair, and no command or repair write in the 1,024 cycles before, an entry
+is rewritten at most ``T`` cycles after the first error response for it
+leaves the block:
+
+``T = 3 + (8 + W) + (2n + ceil(n/4) * (M + 1) + 3) + 17 * (6 + 2 * (B + 4)) + (10 + 2W)``
+
+``n`` is 2 for IPv4 and 6 for IPv6. ``M`` is the counter memory latency in
+cycles from ``arvalid`` to the matching ``rvalid`` with ``rready`` high.
+``W`` is the wait for an index RAM cycle that no lookup uses, 0 without
+lookups of the entry's family and /16 parity and at most
+``18 + WRITE_SHARE`` under full lookup traffic to it. ``B`` is the wait for
+a hash-table bank, at most 16. Without lookups and with M = 10, an IPv6
+entry is rewritten within 296 cycles and an IPv4 entry within 277. A report
+queued ahead adds the time of its repair.
 
 Initialisation, enables and reset
 ---------------------------------
