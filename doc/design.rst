@@ -103,8 +103,11 @@ returns ``reserved - popcount(mask)`` when it reads the lookup's mask and
 ``popcount(mask) - popcount(positives)`` when it releases the lookup (all
 that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
 and the lookup's remaining positive lengths when it ends. The pool,
-``PROBE_POOL`` (default 512), bounds the probing queued ahead of any lookup,
-which keeps a lookup positive at every length under 1,024 cycles.
+``PROBE_POOL`` (default 512, and never above 512 because a larger write
+stores 512), bounds the probing queued ahead of any lookup, which keeps a
+lookup positive at every length under 1,024 cycles. A larger pool would let
+more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
+would no longer hold.
 
 Unit boundaries
 ---------------

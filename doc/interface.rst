@@ -394,8 +394,9 @@ either order.
      - PROBE_POOL
      - RW
      - 512
-     - bits 10:0; probe-work credits. Values below 48 act as 48. Change it
-       only while LOOKUP_EN is 0 and no lookup is in flight
+     - bits 10:0; probe-work credits. A write of a value above 512 stores
+       512, and values below 48 act as 48. Change it only while LOOKUP_EN
+       is 0 and no lookup is in flight
    * - 0x02C
      - FCNT_BASE
      - RW

@@ -85,6 +85,7 @@
 #define JL_WRITE_SHARE_MIN 2u
 #define JL_KICK_LIMIT_MAX  3u
 #define JL_PROBE_POOL_MIN  48u
+#define JL_PROBE_POOL_MAX  512u
 
 /* STAT_CTRL */
 #define JL_STAT_CTRL_CLEAR (1u << 0)
@@ -133,9 +134,10 @@
 #define JL_STAT_MEM_ERR        0x184u
 #define JL_STAT_BYPASS         0x188u
 #define JL_STAT_ERR_DROPPED    0x18Cu
+#define JL_STAT_IDX_REBUILT    0x190u
 #define JL_STAT_FIRST          JL_STAT_LKP_ACCEPTED
-#define JL_STAT_LAST           JL_STAT_ERR_DROPPED
-#define JL_STAT_COUNT          36u
+#define JL_STAT_LAST           JL_STAT_IDX_REBUILT
+#define JL_STAT_COUNT          37u
 
 /* Error log record, word 0 */
 #define JL_LOG_SYN_SHIFT    0

@@ -80,6 +80,7 @@ module jl_csr (
     input wire [3:0] upd_stat_code,
     input wire [5:0] upd_stat_moves,
     input wire [2:0] upd_stat_sat,
+    input wire       upd_stat_rebuild,
 
     output wire irq
 );
@@ -115,7 +116,7 @@ module jl_csr (
   localparam [CSR_AW-1:0] RA_LOG_WORD1 = 10'h01B;
   localparam [CSR_AW-1:0] RA_STAT_CTRL = 10'h020;
   localparam [CSR_AW-1:0] RA_STAT_FIRST = 10'h040;
-  localparam [CSR_AW-1:0] RA_STAT_LAST = 10'h063;
+  localparam [CSR_AW-1:0] RA_STAT_LAST = 10'h064;
 
   // constants and reset values
   localparam [31:0] CSR_ID_VALUE = 32'h4A4C504D;
@@ -123,6 +124,7 @@ module jl_csr (
   localparam [31:0] CSR_LCNT_BASE_RESET = 32'h00400000;
   localparam [7:0] CSR_WRITE_SHARE_MIN = 8'd2;
   localparam [JL_POOL_W-1:0] CSR_PROBE_POOL_MIN = 11'd48;
+  localparam [JL_POOL_W-1:0] CSR_PROBE_POOL_MAX = 11'd512;
 
   // CTRL bits
   localparam CTRL_LOOKUP_EN = 0;
@@ -385,7 +387,9 @@ module jl_csr (
             end
           end
           RA_PROBE_POOL: begin
-            csr_probe_pool_q <= csr_wr_merged[JL_POOL_W-1:0];
+            // the lookup bound holds only up to 512 credits, so larger writes store 512
+            csr_probe_pool_q <= (csr_wr_merged[JL_POOL_W-1:0] > CSR_PROBE_POOL_MAX) ?
+                CSR_PROBE_POOL_MAX : csr_wr_merged[JL_POOL_W-1:0];
           end
           RA_FCNT_BASE: begin
             csr_fcnt_base_q <= csr_wr_merged[31:FCNT_LOW];
@@ -596,6 +600,7 @@ module jl_csr (
       .upd_stat_code        (upd_stat_code),
       .upd_stat_moves       (upd_stat_moves),
       .upd_stat_sat         (upd_stat_sat),
+      .upd_stat_rebuild     (upd_stat_rebuild),
       .log_idx_corr         (csr_log_idx_corr),
       .log_idx_uncorr       (csr_log_idx_uncorr),
       .log_ht_corr          (csr_log_ht_corr),

@@ -1,4 +1,4 @@
-// Statistics counters at 0x100 to 0x18C. Event counts are turned into one
+// Statistics counters at 0x100 to 0x190. Event counts are turned into one
 // increment per counter and registered, then added the next cycle, so each
 // stage holds either the event decode or a single 32-bit add.
 module jl_csr_stats (
@@ -34,6 +34,7 @@ module jl_csr_stats (
     input wire [3:0] upd_stat_code,
     input wire [5:0] upd_stat_moves,
     input wire [2:0] upd_stat_sat,
+    input wire       upd_stat_rebuild,
 
     // error records by class
     input wire [2:0] log_idx_corr,
@@ -55,7 +56,7 @@ module jl_csr_stats (
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ST_N = 36;
+  localparam ST_N = 37;
   localparam ST_W = 32;
   localparam ST_INC_W = 7;
 
@@ -91,6 +92,7 @@ module jl_csr_stats (
   localparam ST_MEM = 33;
   localparam ST_BYPASS = 34;
   localparam ST_DROP = 35;
+  localparam ST_REBUILD = 36;
 
   integer                n;
 
@@ -153,6 +155,7 @@ module jl_csr_stats (
         ST_MEM: stats_inc[n] = {4'd0, log_mem};
         ST_BYPASS: stats_inc[n] = stats_bit(bf_stat_bypass);
         ST_DROP: stats_inc[n] = stats_drops;
+        ST_REBUILD: stats_inc[n] = stats_bit(upd_stat_rebuild);
         default: begin
           stats_inc[n] = stats_bit(upd_stat_cmd && (n < ST_CODE_FIRST + ST_CODES) && ({28'd0, upd_stat_code} == n - ST_CODE_FIRST)
               );

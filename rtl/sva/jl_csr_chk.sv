@@ -116,6 +116,9 @@ module jl_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) csr_kick_limit <= 6'd3);
   a_probe_pool_min :
   assert property (@(posedge clk) disable iff (!rst_n) csr_probe_pool >= 11'd48);
+
+  a_probe_pool_max :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_probe_pool <= 11'd512);
   a_base_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) csr_fcnt_base[4:0] == '0 && csr_lcnt_base[7:0] == '0);
   a_init_pulse :

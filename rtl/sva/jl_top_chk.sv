@@ -199,8 +199,12 @@ module jl_top_chk (
   for (genvar s = 0; s < SLOTS; s++) begin : g_bound
     a_bound :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
-        open_q[s] && csr_probe_pool <= BOUND_POOL |-> cycle_q - stamp_q[s] <= BOUND);
+        open_q[s] |-> cycle_q - stamp_q[s] <= BOUND);
   end
+
+  // the bound above holds for pools up to 512, which the register never exceeds
+  a_bound_pool :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) csr_probe_pool <= BOUND_POOL);
 
   // counter memory master: payload held until accepted
   a_aw_hold :

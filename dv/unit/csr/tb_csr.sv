@@ -76,7 +76,7 @@ module tb;
   localparam A_LOG_WORD1 = 12'h06C;
   localparam A_STAT_CTRL = 12'h080;
   localparam A_STAT_FIRST = 12'h100;
-  localparam STATS = 36;
+  localparam STATS = 37;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -111,6 +111,7 @@ module tb;
   logic [3:0] st_opcode, st_code;
   logic [5:0] st_moves;
   logic [2:0] st_sat;
+  logic st_rebuild;
 
   jl_csr dut (
       .clk                  (clk),
@@ -178,6 +179,7 @@ module tb;
       .upd_stat_code        (st_code),
       .upd_stat_moves       (st_moves),
       .upd_stat_sat         (st_sat),
+      .upd_stat_rebuild     (st_rebuild),
       .irq                  (irq)
   );
 
@@ -273,6 +275,12 @@ module tb;
     return old_value;
   endfunction
 
+  // the value a register holds after a write of value
+  function automatic logic [31:0] stored(input logic [11:0] addr, input logic [31:0] value);
+    if (addr == A_PROBE_POOL && value[10:0] > 512) return 32'd512;
+    return value;
+  endfunction
+
   // seed reset table, from the generator's definition
   logic [86:0] seed_model[72];
   function automatic logic [63:0] xorshift(input logic [63:0] state);
@@ -366,6 +374,7 @@ module tb;
     st_rsp = 0;
     st_long = 0;
     st_cmd = 0;
+    st_rebuild = 0;
     st_queries = 0;
     st_positives = 0;
     st_probes = 0;
@@ -398,6 +407,7 @@ module tb;
     st_code = $urandom_range(7);
     st_moves = (st_cmd && st_opcode == 1) ? $urandom_range(63) : 0;
     st_sat = $urandom_range(7) == 0 ? $urandom_range(1, 7) : 0;
+    st_rebuild = $urandom_range(3) == 0;
     idx_drop = $urandom_range(7) == 0;
     prb_drop = $urandom_range(7) == 0;
     if (with_errors) begin
@@ -440,6 +450,7 @@ module tb;
     end
     stat_model[34] += st_bypass;
     stat_model[35] += idx_drop + prb_drop;
+    stat_model[36] += st_rebuild;
   endtask
 
   task automatic check_stats(input string when);
@@ -474,8 +485,8 @@ module tb;
   logic [1:0] resp;
   logic [63:0] log_model[$];
   logic [63:0] recs[4];
-  logic [11:0] holes[8] = '{12'h034, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h084, 12'h0FC, 12'h190};
-  int fields[28];
+  logic [11:0] holes[8] = '{12'h034, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h084, 12'h0FC, 12'h194};
+  int fields[29];
 
   initial begin
     awvalid = 0;
@@ -569,10 +580,11 @@ module tb;
           72,
           87,
           16,
-          36,
+          37,
           2,
           3,
           48,
+          512,
           A_SEED_DATA0,
           A_SEED_DATA1,
           A_SEED_DATA2,
@@ -587,7 +599,7 @@ module tb;
     foreach (regs[i]) begin
       if (regs[i].access == RW) begin
         wr(regs[i].addr, 32'hFFFFFFFF);
-        rd_expect(regs[i].addr, regs[i].mask);
+        rd_expect(regs[i].addr, stored(regs[i].addr, regs[i].mask));
         wr(regs[i].addr, 32'h00000000);
         rd_expect(regs[i].addr, 32'h0);
       end
@@ -605,7 +617,17 @@ module tb;
     wr(A_PROBE_POOL, 47);
     check(csr_probe_pool == 48, "probe pool below 48");
     wr(A_PROBE_POOL, 700);
-    check(csr_probe_pool == 700, "probe pool 700");
+    check(csr_probe_pool == 512, "probe pool 700 stores 512");
+    rd_expect(A_PROBE_POOL, 512);
+    wr(A_PROBE_POOL, 513);
+    rd_expect(A_PROBE_POOL, 512);
+    wr(A_PROBE_POOL, 512);
+    check(csr_probe_pool == 512, "probe pool 512");
+    wr(A_PROBE_POOL, 511);
+    check(csr_probe_pool == 511, "probe pool 511");
+    rd_expect(A_PROBE_POOL, 511);
+    wr(A_PROBE_POOL, 32'h0000_0C00, OKAY, 4'b0010);
+    rd_expect(A_PROBE_POOL, 512);
     wr(A_FCNT_BASE, 32'h1234567F);
     check(csr_fcnt_base == 32'h12345660, "counter base alignment");
     wr(A_LCNT_BASE, 32'hFEDCBA98);
@@ -630,8 +652,10 @@ module tb;
       strb = $urandom;
       old_value = $urandom & regs[i].mask;
       wr(regs[i].addr, old_value);
+      old_value = stored(regs[i].addr, old_value);
+      rd_expect(regs[i].addr, old_value);
       wr(regs[i].addr, data, OKAY, strb);
-      rd_expect(regs[i].addr, merge(old_value, data, strb) & regs[i].mask);
+      rd_expect(regs[i].addr, stored(regs[i].addr, merge(old_value, data, strb) & regs[i].mask));
     end
 
     for (int i = 5; i <= 12; i++) wr(regs[i].addr, regs[i].reset);
@@ -666,7 +690,7 @@ module tb;
       bit mapped;
       addr = {$urandom_range(12'hFFF) >> 2, 2'b00};
       if (n < 8) addr = holes[n];
-      mapped = (addr >= A_STAT_FIRST && addr <= 12'h18C) || (addr == A_SEED_DATA0) || (addr == A_SEED_DATA1) ||
+      mapped = (addr >= A_STAT_FIRST && addr <= 12'h190) || (addr == A_SEED_DATA0) || (addr == A_SEED_DATA1) ||
           (addr == A_SEED_DATA2);
       foreach (regs[i]) if (regs[i].addr == addr) mapped = 1;
       if (!mapped) begin
