@@ -9,6 +9,7 @@ rtl/jl_secded_enc.v
 rtl/jl_secded_dec.v
 rtl/jl_req.v
 rtl/jl_idx_lane.v
+rtl/jl_idx_bad.v
 rtl/jl_idx.v
 rtl/jl_bf_buf.v
 rtl/jl_bf_issue.v
@@ -29,6 +30,7 @@ rtl/jl_upd_key.v
 rtl/jl_upd_match.v
 rtl/jl_upd_mem.v
 rtl/jl_upd_reloc.v
+rtl/jl_upd_fix.v
 rtl/jl_upd.v
 rtl/jl_csr_log.v
 rtl/jl_csr_stats.v

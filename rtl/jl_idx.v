@@ -3,7 +3,8 @@
 // RAM in the cycle it reads, and its corrected entry leaves JL_IDX_RD_LAT
 // cycles later. The engine's walks run in two parity lanes that take every
 // RAM cycle no lookup needs, and ask jl_req for a held intake cycle when a
-// lane has waited JL_HOLD_WAIT cycles.
+// lane has waited JL_HOLD_WAIT cycles. Entries that read with an
+// uncorrectable error are queued for the engine to rebuild.
 module jl_idx #(
     parameter IDX_AW = 16
 ) (
@@ -33,7 +34,14 @@ module jl_idx #(
     input  wire [ 4:0] upd_idx_op_cover_len,
     input  wire [19:0] upd_idx_op_cover_nh,
     input  wire [ 5:0] upd_idx_op_mask_idx,
+    input  wire [47:0] upd_idx_op_mask,
     output wire        idx_upd_op_done,
+    output wire        idx_upd_op_bad,
+
+    output wire        idx_upd_bad_valid,
+    input  wire        upd_idx_bad_ready,
+    output wire        idx_upd_bad_family,
+    output wire [15:0] idx_upd_bad_top16,
 
     output wire        idx_err_valid,
     output wire [63:0] idx_err_rec,
@@ -62,13 +70,21 @@ module jl_idx #(
   localparam [STATE_W-1:0] ST_DONE = 3'd3;
   localparam [STATE_W-1:0] ST_GAP = 3'd4;
 
-  // lookup address and RAM hits
+  // lookup address and the RAM each lookup reads next cycle
+  // The RAM wrappers register every request, so a lookup from jl_req reads
+  // its RAM a cycle later and the decode of the read word takes one stage.
   wire [AW-1:0] idx_rd_addr = req_idx_rd_top16[AW:1];
   wire idx_rd_odd = req_idx_rd_top16[0];
   wire idx_hit_v4_0 = req_idx_rd_valid && !req_idx_rd_family && !idx_rd_odd;
   wire idx_hit_v4_1 = req_idx_rd_valid && !req_idx_rd_family && idx_rd_odd;
   wire idx_hit_v6_0 = req_idx_rd_valid && req_idx_rd_family && !idx_rd_odd;
   wire idx_hit_v6_1 = req_idx_rd_valid && req_idx_rd_family && idx_rd_odd;
+
+  // lookup in the RAM cycle
+  reg idx_lk_valid_1;
+  reg idx_lk_family_1;
+  reg idx_lk_odd_1;
+  reg [JL_TOP_W-1:0] idx_lk_top16_1;
 
   // the upper top16 bits only matter at full size
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,15 +108,16 @@ module jl_idx #(
   wire lane1_busy;
 
   wire idx_op_mask = (upd_idx_op_code == JL_IOP_MASK_SET) || (upd_idx_op_code == JL_IOP_MASK_CLR);
+  wire idx_op_repair = (upd_idx_op_code == JL_IOP_CHECK) || (upd_idx_op_code == JL_IOP_WRITE);
   wire idx_op_walk = (upd_idx_op_code == JL_IOP_SHORT_INS) ||
       (upd_idx_op_code == JL_IOP_SHORT_DEL) || (upd_idx_op_code == JL_IOP_SHORT_MOD) ||
-      idx_op_mask;
-  wire idx_init_write = idx_init_q && !req_idx_rd_valid;
+      idx_op_mask || idx_op_repair;
+  wire idx_init_write = idx_init_q && !idx_lk_valid_1;
   wire idx_init_last = (idx_init_addr_q == LAST_ADDR);
   wire idx_walk_idle = !idx_start_q && !lane0_busy && !lane1_busy;
 
   // split the walk range by parity
-  wire [16:0] idx_count = idx_op_mask ? 17'd1 : upd_idx_op_count;
+  wire [16:0] idx_count = (idx_op_mask || idx_op_repair) ? 17'd1 : upd_idx_op_count;
   wire idx_first_odd = upd_idx_op_top16[0];
   wire [15:0] idx_entries0 = idx_count[16:1] + {15'd0, idx_count[0] && !idx_first_odd};
   wire [15:0] idx_entries1 = idx_count[16:1] + {15'd0, idx_count[0] && idx_first_odd};
@@ -113,6 +130,7 @@ module jl_idx #(
   wire idx_walk_begin = idx_op_begin && (upd_idx_op_code != JL_IOP_INIT) && idx_op_walk;
   wire idx_walk_family_d = idx_walk_begin ? upd_idx_op_family : idx_walk_family_q;
   wire idx_init_d = idx_init_begin || ((idx_state_q == ST_INIT) && !(idx_init_write && idx_init_last));
+  wire idx_init_write_d = idx_init_d && !req_idx_rd_valid;
   reg [AW-1:0] idx_init_addr_d;
 
   always @(*) begin
@@ -180,7 +198,7 @@ module jl_idx #(
       endcase
 
       // lookups should not run during init, but if they do we ask for room
-      if ((idx_state_q == ST_INIT) && req_idx_rd_valid) begin
+      if ((idx_state_q == ST_INIT) && idx_lk_valid_1) begin
         if (idx_init_wait_q != WAIT_LIMIT) begin
           idx_init_wait_q <= idx_init_wait_q + 1'b1;
         end
@@ -201,16 +219,16 @@ module jl_idx #(
   wire [V6_WORD_W-1:0] idx_v6_1_rdata;
 
   // walk lanes
-  wire lane0_free = !(req_idx_rd_valid && (req_idx_rd_family == idx_walk_family_q) && !idx_rd_odd);
-  wire lane1_free = !(req_idx_rd_valid && (req_idx_rd_family == idx_walk_family_q) && idx_rd_odd);
+  wire lane0_free = !(idx_lk_valid_1 && (idx_lk_family_1 == idx_walk_family_q) && !idx_lk_odd_1);
+  wire lane1_free = !(idx_lk_valid_1 && (idx_lk_family_1 == idx_walk_family_q) && idx_lk_odd_1);
   wire lane0_want_d;
   wire lane0_we_d;
   wire [AW-1:0] lane0_addr_d;
-  wire [V6_WORD_W-1:0] lane0_wdata;
+  wire [V6_WORD_W-1:0] lane0_wdata_d;
   wire lane1_want_d;
   wire lane1_we_d;
   wire [AW-1:0] lane1_addr_d;
-  wire [V6_WORD_W-1:0] lane1_wdata;
+  wire [V6_WORD_W-1:0] lane1_wdata_d;
   wire [V6_WORD_W-1:0] lane0_rdata = idx_walk_family_q ? idx_v6_0_rdata :
       {{(V6_WORD_W - V4_WORD_W) {1'b0}}, idx_v4_0_rdata};
   wire [V6_WORD_W-1:0] lane1_rdata = idx_walk_family_q ? idx_v6_1_rdata :
@@ -243,11 +261,12 @@ module jl_idx #(
       .op_cover_len     (upd_idx_op_cover_len),
       .op_cover_nh      (upd_idx_op_cover_nh),
       .op_mask_idx      (upd_idx_op_mask_idx),
+      .op_mask          (upd_idx_op_mask),
       .ram_free         (lane0_free),
       .ram_want_d       (lane0_want_d),
       .ram_we_d         (lane0_we_d),
       .ram_addr_d       (lane0_addr_d),
-      .ram_wdata        (lane0_wdata),
+      .ram_wdata_d      (lane0_wdata_d),
       .ram_rdata        (lane0_rdata),
       .busy             (lane0_busy),
       .hold_req         (lane0_hold),
@@ -274,11 +293,12 @@ module jl_idx #(
       .op_cover_len     (upd_idx_op_cover_len),
       .op_cover_nh      (upd_idx_op_cover_nh),
       .op_mask_idx      (upd_idx_op_mask_idx),
+      .op_mask          (upd_idx_op_mask),
       .ram_free         (lane1_free),
       .ram_want_d       (lane1_want_d),
       .ram_we_d         (lane1_we_d),
       .ram_addr_d       (lane1_addr_d),
-      .ram_wdata        (lane1_wdata),
+      .ram_wdata_d      (lane1_wdata_d),
       .ram_rdata        (lane1_rdata),
       .busy             (lane1_busy),
       .hold_req         (lane1_hold),
@@ -290,77 +310,50 @@ module jl_idx #(
 
   assign idx_req_hold_req = lane0_hold || lane1_hold || idx_init_hold_q;
 
-  // RAM ports, the lookup first, then init or the lane of that parity
-  // The walk and init requests are registered a cycle ahead, one set per RAM,
-  // so that only the lookup select remains between the jl_req flops and the
-  // RAM pins. Address and write data follow init for as long as idx_init_q is
-  // set. They differ from the lane's only while a lookup holds off an init
-  // write, and then the lanes are idle, so the RAM is not enabled.
-  reg idx_v4_0_walk_en_q;
-  reg idx_v4_1_walk_en_q;
-  reg idx_v6_0_walk_en_q;
-  reg idx_v6_1_walk_en_q;
-  reg idx_v4_0_walk_we_q;
-  reg idx_v4_1_walk_we_q;
-  reg idx_v6_0_walk_we_q;
-  reg idx_v6_1_walk_we_q;
-  reg [AW-1:0] idx_v4_0_port_addr_q;
-  reg [AW-1:0] idx_v4_1_port_addr_q;
-  reg [AW-1:0] idx_v6_0_port_addr_q;
-  reg [AW-1:0] idx_v6_1_port_addr_q;
+  // RAM requests for the next cycle, the lookup first, then init or the
+  // lane of that parity. The wrappers register them, one copy per macro row,
+  // so no logic sits between a flop and the macro pins.
+  wire idx_walk_v4_0_en_d = !idx_walk_family_d && lane0_want_d;
+  wire idx_walk_v4_1_en_d = !idx_walk_family_d && lane1_want_d;
+  wire idx_walk_v6_0_en_d = idx_walk_family_d && lane0_want_d;
+  wire idx_walk_v6_1_en_d = idx_walk_family_d && lane1_want_d;
+  wire idx_walk_v4_0_we_d = !idx_walk_family_d && lane0_we_d;
+  wire idx_walk_v4_1_we_d = !idx_walk_family_d && lane1_we_d;
+  wire idx_walk_v6_0_we_d = idx_walk_family_d && lane0_we_d;
+  wire idx_walk_v6_1_we_d = idx_walk_family_d && lane1_we_d;
+  wire [AW-1:0] idx_port0_addr_d = idx_init_d ? idx_init_addr_d : lane0_addr_d;
+  wire [AW-1:0] idx_port1_addr_d = idx_init_d ? idx_init_addr_d : lane1_addr_d;
+
+  wire idx_v4_0_en = idx_hit_v4_0 || idx_walk_v4_0_en_d || idx_init_write_d;
+  wire idx_v4_1_en = idx_hit_v4_1 || idx_walk_v4_1_en_d || idx_init_write_d;
+  wire idx_v6_0_en = idx_hit_v6_0 || idx_walk_v6_0_en_d || idx_init_write_d;
+  wire idx_v6_1_en = idx_hit_v6_1 || idx_walk_v6_1_en_d || idx_init_write_d;
+  wire idx_v4_0_we = idx_init_write_d || (idx_walk_v4_0_we_d && !idx_hit_v4_0);
+  wire idx_v4_1_we = idx_init_write_d || (idx_walk_v4_1_we_d && !idx_hit_v4_1);
+  wire idx_v6_0_we = idx_init_write_d || (idx_walk_v6_0_we_d && !idx_hit_v6_0);
+  wire idx_v6_1_we = idx_init_write_d || (idx_walk_v6_1_we_d && !idx_hit_v6_1);
+  wire [AW-1:0] idx_v4_0_addr = idx_hit_v4_0 ? idx_rd_addr : idx_port0_addr_d;
+  wire [AW-1:0] idx_v4_1_addr = idx_hit_v4_1 ? idx_rd_addr : idx_port1_addr_d;
+  wire [AW-1:0] idx_v6_0_addr = idx_hit_v6_0 ? idx_rd_addr : idx_port0_addr_d;
+  wire [AW-1:0] idx_v6_1_addr = idx_hit_v6_1 ? idx_rd_addr : idx_port1_addr_d;
+  wire [V6_WORD_W-1:0] idx_lane0_port_wdata = idx_init_d ? {V6_WORD_W{1'b0}} : lane0_wdata_d;
+  wire [V6_WORD_W-1:0] idx_lane1_port_wdata = idx_init_d ? {V6_WORD_W{1'b0}} : lane1_wdata_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idx_init_q           <= 1'b0;
-      idx_v4_0_walk_en_q   <= 1'b0;
-      idx_v4_1_walk_en_q   <= 1'b0;
-      idx_v6_0_walk_en_q   <= 1'b0;
-      idx_v6_1_walk_en_q   <= 1'b0;
-      idx_v4_0_walk_we_q   <= 1'b0;
-      idx_v4_1_walk_we_q   <= 1'b0;
-      idx_v6_0_walk_we_q   <= 1'b0;
-      idx_v6_1_walk_we_q   <= 1'b0;
-      idx_v4_0_port_addr_q <= {AW{1'b0}};
-      idx_v4_1_port_addr_q <= {AW{1'b0}};
-      idx_v6_0_port_addr_q <= {AW{1'b0}};
-      idx_v6_1_port_addr_q <= {AW{1'b0}};
+      idx_init_q     <= 1'b0;
+      idx_lk_valid_1 <= 1'b0;
     end else begin
-      idx_init_q           <= idx_init_d;
-      idx_v4_0_walk_en_q   <= !idx_walk_family_d && lane0_want_d;
-      idx_v4_1_walk_en_q   <= !idx_walk_family_d && lane1_want_d;
-      idx_v6_0_walk_en_q   <= idx_walk_family_d && lane0_want_d;
-      idx_v6_1_walk_en_q   <= idx_walk_family_d && lane1_want_d;
-      idx_v4_0_walk_we_q   <= !idx_walk_family_d && lane0_we_d;
-      idx_v4_1_walk_we_q   <= !idx_walk_family_d && lane1_we_d;
-      idx_v6_0_walk_we_q   <= idx_walk_family_d && lane0_we_d;
-      idx_v6_1_walk_we_q   <= idx_walk_family_d && lane1_we_d;
-      idx_v4_0_port_addr_q <= idx_init_d ? idx_init_addr_d : lane0_addr_d;
-      idx_v4_1_port_addr_q <= idx_init_d ? idx_init_addr_d : lane1_addr_d;
-      idx_v6_0_port_addr_q <= idx_init_d ? idx_init_addr_d : lane0_addr_d;
-      idx_v6_1_port_addr_q <= idx_init_d ? idx_init_addr_d : lane1_addr_d;
+      idx_init_q     <= idx_init_d;
+      idx_lk_valid_1 <= req_idx_rd_valid;
     end
   end
 
-  // RAM pins
-  wire idx_v4_0_en = idx_hit_v4_0 || idx_v4_0_walk_en_q || idx_init_write;
-  wire idx_v4_1_en = idx_hit_v4_1 || idx_v4_1_walk_en_q || idx_init_write;
-  wire idx_v6_0_en = idx_hit_v6_0 || idx_v6_0_walk_en_q || idx_init_write;
-  wire idx_v6_1_en = idx_hit_v6_1 || idx_v6_1_walk_en_q || idx_init_write;
-  wire idx_v4_0_we = idx_init_write || (idx_v4_0_walk_we_q && !idx_hit_v4_0);
-  wire idx_v4_1_we = idx_init_write || (idx_v4_1_walk_we_q && !idx_hit_v4_1);
-  wire idx_v6_0_we = idx_init_write || (idx_v6_0_walk_we_q && !idx_hit_v6_0);
-  wire idx_v6_1_we = idx_init_write || (idx_v6_1_walk_we_q && !idx_hit_v6_1);
-  wire [AW-1:0] idx_v4_0_addr = idx_hit_v4_0 ? idx_rd_addr : idx_v4_0_port_addr_q;
-  wire [AW-1:0] idx_v4_1_addr = idx_hit_v4_1 ? idx_rd_addr : idx_v4_1_port_addr_q;
-  wire [AW-1:0] idx_v6_0_addr = idx_hit_v6_0 ? idx_rd_addr : idx_v6_0_port_addr_q;
-  wire [AW-1:0] idx_v6_1_addr = idx_hit_v6_1 ? idx_rd_addr : idx_v6_1_port_addr_q;
-  wire [V6_WORD_W-1:0] idx_lane0_port_wdata = idx_init_q ? {V6_WORD_W{1'b0}} : lane0_wdata;
-  wire [V6_WORD_W-1:0] idx_lane1_port_wdata = idx_init_q ? {V6_WORD_W{1'b0}} : lane1_wdata;
-
   jl_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(V4_WORD_W),
-      .AW   (AW)
+      .DEPTH (DEPTH),
+      .WIDTH (V4_WORD_W),
+      .AW    (AW),
+      .IN_REG(1)
   ) u_ram_v4_0 (
       .clk  (clk),
       .en   (idx_v4_0_en),
@@ -371,9 +364,10 @@ module jl_idx #(
   );
 
   jl_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(V4_WORD_W),
-      .AW   (AW)
+      .DEPTH (DEPTH),
+      .WIDTH (V4_WORD_W),
+      .AW    (AW),
+      .IN_REG(1)
   ) u_ram_v4_1 (
       .clk  (clk),
       .en   (idx_v4_1_en),
@@ -384,9 +378,10 @@ module jl_idx #(
   );
 
   jl_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(V6_WORD_W),
-      .AW   (AW)
+      .DEPTH (DEPTH),
+      .WIDTH (V6_WORD_W),
+      .AW    (AW),
+      .IN_REG(1)
   ) u_ram_v6_0 (
       .clk  (clk),
       .en   (idx_v6_0_en),
@@ -397,9 +392,10 @@ module jl_idx #(
   );
 
   jl_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(V6_WORD_W),
-      .AW   (AW)
+      .DEPTH (DEPTH),
+      .WIDTH (V6_WORD_W),
+      .AW    (AW),
+      .IN_REG(1)
   ) u_ram_v6_1 (
       .clk  (clk),
       .en   (idx_v6_1_en),
@@ -410,42 +406,37 @@ module jl_idx #(
   );
 
   // lookup pipeline valids
-  reg idx_lk_valid_1;
   reg idx_lk_valid_2;
   reg idx_lk_valid_3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idx_lk_valid_1 <= 1'b0;
       idx_lk_valid_2 <= 1'b0;
       idx_lk_valid_3 <= 1'b0;
     end else begin
-      idx_lk_valid_1 <= req_idx_rd_valid;
       idx_lk_valid_2 <= idx_lk_valid_1;
       idx_lk_valid_3 <= idx_lk_valid_2;
     end
   end
 
-  // read word capture
-  reg                  idx_lk_family_1;
-  reg                  idx_lk_odd_1;
-  reg  [ JL_TOP_W-1:0] idx_lk_top16_1;
+  // lookup fields beside the RAM read
   reg                  idx_lk_family_2;
+  reg                  idx_lk_odd_2;
   reg  [ JL_TOP_W-1:0] idx_lk_top16_2;
-  reg  [V6_WORD_W-1:0] idx_lk_raw_2;
-
-  wire [V4_WORD_W-1:0] idx_lk_v4_word = idx_lk_odd_1 ? idx_v4_1_rdata : idx_v4_0_rdata;
-  wire [V6_WORD_W-1:0] idx_lk_v6_word = idx_lk_odd_1 ? idx_v6_1_rdata : idx_v6_0_rdata;
 
   always @(posedge clk) begin
     idx_lk_family_1 <= req_idx_rd_family;
-    idx_lk_odd_1 <= idx_rd_odd;
-    idx_lk_top16_1 <= req_idx_rd_top16;
+    idx_lk_odd_1    <= idx_rd_odd;
+    idx_lk_top16_1  <= req_idx_rd_top16;
     idx_lk_family_2 <= idx_lk_family_1;
-    idx_lk_top16_2 <= idx_lk_top16_1;
-    idx_lk_raw_2    <= idx_lk_family_1 ? idx_lk_v6_word :
-        {{(V6_WORD_W - V4_WORD_W) {1'b0}}, idx_lk_v4_word};
+    idx_lk_odd_2    <= idx_lk_odd_1;
+    idx_lk_top16_2  <= idx_lk_top16_1;
   end
+
+  wire [V4_WORD_W-1:0] idx_lk_v4_word = idx_lk_odd_2 ? idx_v4_1_rdata : idx_v4_0_rdata;
+  wire [V6_WORD_W-1:0] idx_lk_v6_word = idx_lk_odd_2 ? idx_v6_1_rdata : idx_v6_0_rdata;
+  wire [V6_WORD_W-1:0] idx_lk_raw_2 = idx_lk_family_2 ? idx_lk_v6_word :
+      {{(V6_WORD_W - V4_WORD_W) {1'b0}}, idx_lk_v4_word};
 
   // lookup decode
   wire [JL_IE_V4_DATA_W-1:0] idx_lk_v4_data;
@@ -531,9 +522,14 @@ module jl_idx #(
     idx_lk_err_top16_3         <= idx_lk_top16_2;
   end
 
+  // The engine's CHECK and WRITE read an entry already known bad, so their
+  // reads are neither logged nor reported again.
+  wire idx_lane0_err = lane0_err_valid && !idx_op_repair;
+  wire idx_lane1_err = lane1_err_valid && !idx_op_repair;
+
   // error records, lookup first, then lane 0, then lane 1
-  wire [1:0] idx_err_count = {1'b0, idx_lk_err_3} + {1'b0, lane0_err_valid} +
-      {1'b0, lane1_err_valid};
+  wire [1:0] idx_err_count = {1'b0, idx_lk_err_3} + {1'b0, idx_lane0_err} +
+      {1'b0, idx_lane1_err};
 
   reg idx_err_uncorrectable;
   reg idx_err_agent_engine;
@@ -550,7 +546,7 @@ module jl_idx #(
       idx_err_family        = idx_lk_err_family_3;
       idx_err_syndrome      = idx_lk_err_syndrome_3;
       idx_err_top16         = idx_lk_err_top16_3;
-    end else if (lane0_err_valid) begin
+    end else if (idx_lane0_err) begin
       idx_err_uncorrectable = lane0_err_uncorrectable;
       idx_err_syndrome      = lane0_err_syndrome;
       idx_err_top16         = lane0_err_top16;
@@ -588,5 +584,40 @@ module jl_idx #(
   assign idx_err_valid = idx_err_valid_q;
   assign idx_err_rec   = idx_err_rec_q;
   assign idx_err_drop  = idx_err_drop_q;
+
+  // result of CHECK, held from the lane's read until done
+  reg idx_check_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idx_check_bad_q <= 1'b0;
+    end else if (idx_op_begin) begin
+      idx_check_bad_q <= 1'b0;
+    end else if ((idx_state_q == ST_WALK) && (upd_idx_op_code == JL_IOP_CHECK) &&
+                 ((lane0_err_valid && lane0_err_uncorrectable) ||
+                  (lane1_err_valid && lane1_err_uncorrectable))) begin
+      idx_check_bad_q <= 1'b1;
+    end
+  end
+
+  assign idx_upd_op_bad = idx_check_bad_q;
+
+  // reports for repair
+  jl_idx_bad u_bad (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (idx_init_begin),
+      .in_valid  ({
+        idx_lane1_err && lane1_err_uncorrectable,
+        idx_lane0_err && lane0_err_uncorrectable,
+        idx_lk_err_3 && idx_lk_err_uncorrectable_3
+      }),
+      .in_family ({idx_walk_family_q, idx_walk_family_q, idx_lk_err_family_3}),
+      .in_top16  ({lane1_err_top16, lane0_err_top16, idx_lk_err_top16_3}),
+      .out_valid (idx_upd_bad_valid),
+      .out_ready (upd_idx_bad_ready),
+      .out_family(idx_upd_bad_family),
+      .out_top16 (idx_upd_bad_top16)
+  );
 
 endmodule

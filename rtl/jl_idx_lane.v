@@ -2,7 +2,8 @@
 // entries from one RAM, corrects and modifies each one, and queues the
 // entries that change for writing. Writes go ahead of reads, and at most four
 // entries are between their read and their retirement, so the queue of four
-// never overflows.
+// never overflows. The RAM request, write data included, is given a cycle
+// ahead, because the RAM wrapper registers it.
 module jl_idx_lane #(
     parameter AW = 15,
     parameter PARITY = 0
@@ -22,12 +23,13 @@ module jl_idx_lane #(
     input wire [ 4:0] op_cover_len,
     input wire [19:0] op_cover_nh,
     input wire [ 5:0] op_mask_idx,
+    input wire [47:0] op_mask,
 
     input  wire          ram_free,
     output wire          ram_want_d,
     output wire          ram_we_d,
     output wire [AW-1:0] ram_addr_d,
-    output wire [  81:0] ram_wdata,
+    output wire [  81:0] ram_wdata_d,
     input  wire [  81:0] ram_rdata,
 
     output wire        busy,
@@ -74,8 +76,6 @@ module jl_idx_lane #(
   wire lane_want = lane_want_write || lane_want_read;
   wire lane_write = ram_free && lane_want_write;
   wire lane_read = ram_free && !lane_want_write && lane_want_read;
-
-  assign ram_wdata = lane_queue_word_q[lane_queue_head_q];
 
   // read pipeline, p1 rdata valid, p2 raw word held, p3 corrected entry
   reg              lane_valid_p1;
@@ -194,6 +194,15 @@ module jl_idx_lane #(
         lane_change = lane_mask_idx_ok && lane_mask_on;
         lane_new[JL_IE_MASK_LSB+:JL_NLONG] = lane_old_mask & ~lane_mask_bit;
       end
+      // a rebuilt entry replaces whatever was read
+      JL_IOP_WRITE: begin
+        lane_change = 1'b1;
+        lane_new[JL_IE_VALID_BIT] = op_cover_valid;
+        lane_new[JL_IE_LEN_LSB+:JL_SLEN_W] = op_cover_len;
+        lane_new[JL_IE_NH_LSB+:JL_NH_W] = op_cover_nh;
+        lane_new[JL_IE_MASK_LSB+:JL_NLONG] = op_family ? op_mask :
+            {{(JL_NLONG - JL_NLONG_V4) {1'b0}}, op_mask[JL_NLONG_V4-1:0]};
+      end
       default: begin
         lane_change = 1'b0;
       end
@@ -224,7 +233,7 @@ module jl_idx_lane #(
       {{(WORD_W - V4_WORD_W) {1'b0}}, lane_v4_check, lane_new[0+:JL_IE_V4_DATA_W]};
 
   // queue and counters
-  wire lane_write_p3 = lane_change && !lane_uncorrectable_p3;
+  wire lane_write_p3 = lane_change && (!lane_uncorrectable_p3 || (op_code == JL_IOP_WRITE));
   wire lane_push = lane_valid_p3 && lane_write_p3;
   wire lane_skip = lane_valid_p3 && !lane_write_p3;
 
@@ -261,12 +270,13 @@ module jl_idx_lane #(
   // A push into the slot that becomes the head is forwarded to the address.
   wire lane_want_write_d = (lane_queue_count_d != {CNT_W{1'b0}});
   wire lane_want_read_d = (lane_rd_left_d != 16'd0) && (lane_inflight_d != INFLIGHT_MAX);
-  wire [AW-1:0] lane_head_addr_d = (lane_push && (lane_queue_tail_q == lane_queue_head_d)) ?
-      lane_addr_p3 : lane_queue_addr_q[lane_queue_head_d];
+  wire lane_head_fwd = lane_push && (lane_queue_tail_q == lane_queue_head_d);
+  wire [AW-1:0] lane_head_addr_d = lane_head_fwd ? lane_addr_p3 : lane_queue_addr_q[lane_queue_head_d];
 
   assign ram_want_d = lane_want_write_d || lane_want_read_d;
   assign ram_we_d   = lane_want_write_d;
   assign ram_addr_d = lane_want_write_d ? lane_head_addr_d : lane_rd_addr_d;
+  assign ram_wdata_d = lane_head_fwd ? lane_word : lane_queue_word_q[lane_queue_head_d];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,9 +1,12 @@
 // Tiling of one single-port array over fakeram7_2048x39 macros (depth of
-// 2,048 or more) or fakeram7_256x32 macros (smaller depths)
+// 2,048 or more) or fakeram7_256x32 macros (smaller depths). With IN_REG set
+// the request is registered here, one copy of enable, write enable and
+// address per macro row, so each flop drives the pins of one row only.
 module jl_ram_tiles #(
     parameter DEPTH = 2048,
     parameter WIDTH = 39,
-    parameter AW = 11
+    parameter AW = 11,
+    parameter IN_REG = 0
 ) (
     input  wire             clk,
     input  wire             en,
@@ -21,11 +24,10 @@ module jl_ram_tiles #(
   localparam ROW_AW = (AW > TILE_AW) ? AW - TILE_AW : 1;
   localparam PAD_W = COLS * TILE_W;
 
-  wire [ PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
-  wire [  TILE_AW-1:0] tile_addr = addr[TILE_AW-1:0];
-  wire [   ROW_AW-1:0] row_sel;
-  reg  [   ROW_AW-1:0] row_sel_q;
-  wire [ PAD_W*ROWS-1:0] row_rdata;
+  wire [     PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+  wire [    ROW_AW-1:0] row_sel;
+  reg  [    ROW_AW-1:0] row_sel_q;
+  wire [PAD_W*ROWS-1:0] row_rdata;
 
   generate
     if (AW > TILE_AW) begin : g_rows
@@ -35,37 +37,87 @@ module jl_ram_tiles #(
     end
   endgenerate
 
-  // output row select follows the read by one cycle
-  always @(posedge clk) begin
-    if (en && !we) begin
-      row_sel_q <= row_sel;
-    end
-  end
-
   genvar row;
   genvar col;
   generate
-    for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      wire row_ce = en && (row_sel == row);
-      for (col = 0; col < COLS; col = col + 1) begin : g_col
-        if (TILE_DEPTH == 2048) begin : g_big
-          fakeram7_2048x39 u_macro (
-              .clk    (clk),
-              .ce_in  (row_ce),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
-              .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
-          );
-        end else begin : g_small
-          fakeram7_256x32 u_macro (
-              .clk    (clk),
-              .ce_in  (row_ce),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
-              .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
-          );
+    if (IN_REG != 0) begin : g_in_reg
+      // Row enables are not reset. The reset synchronizer holds the reset
+      // for two clock edges, which load them with the idle request.
+      reg [ROWS-1:0] row_ce_q;
+      reg [ROWS-1:0] row_we_q;
+      reg [TILE_AW-1:0] row_addr_q[0:ROWS-1];
+      reg [PAD_W-1:0] wdata_q;
+      reg [ROW_AW-1:0] rd_sel_q;
+      integer r;
+
+      always @(posedge clk) begin
+        for (r = 0; r < ROWS; r = r + 1) begin
+          row_ce_q[r]   <= en && (row_sel == r[ROW_AW-1:0]);
+          row_we_q[r]   <= we;
+          row_addr_q[r] <= addr[TILE_AW-1:0];
+        end
+        wdata_q <= wdata_pad;
+        if (en && !we) begin
+          rd_sel_q <= row_sel;
+        end
+        row_sel_q <= rd_sel_q;
+      end
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        for (col = 0; col < COLS; col = col + 1) begin : g_col
+          if (TILE_DEPTH == 2048) begin : g_big
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce_q[row]),
+                .we_in  (row_we_q[row]),
+                .addr_in(row_addr_q[row]),
+                .wd_in  (wdata_q[col*TILE_W+:TILE_W]),
+                .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
+            );
+          end else begin : g_small
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce_q[row]),
+                .we_in  (row_we_q[row]),
+                .addr_in(row_addr_q[row]),
+                .wd_in  (wdata_q[col*TILE_W+:TILE_W]),
+                .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
+            );
+          end
+        end
+      end
+    end else begin : g_direct
+      wire [TILE_AW-1:0] tile_addr = addr[TILE_AW-1:0];
+
+      // output row select follows the read by one cycle
+      always @(posedge clk) begin
+        if (en && !we) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire row_ce = en && (row_sel == row);
+        for (col = 0; col < COLS; col = col + 1) begin : g_col
+          if (TILE_DEPTH == 2048) begin : g_big
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
+                .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
+            );
+          end else begin : g_small
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
+                .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
+            );
+          end
         end
       end
     end

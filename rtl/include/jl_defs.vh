@@ -138,6 +138,12 @@ localparam [2:0] JL_IOP_SHORT_DEL = 3'd2;
 localparam [2:0] JL_IOP_SHORT_MOD = 3'd3;
 localparam [2:0] JL_IOP_MASK_SET = 3'd4;
 localparam [2:0] JL_IOP_MASK_CLR = 3'd5;
+localparam [2:0] JL_IOP_CHECK = 3'd6;
+localparam [2:0] JL_IOP_WRITE = 3'd7;
+
+// reports of uncorrectable index entries, and the wait before a failed repair is retried
+localparam JL_BAD_DEPTH = 4;
+localparam JL_FIX_RETRY_WAIT = 1024;
 
 // index read latency, request to result
 localparam JL_IDX_RD_LAT = 3;

@@ -15,6 +15,8 @@ module tb;
   localparam logic [2:0] OP_MOD = 3'd3;
   localparam logic [2:0] OP_MSET = 3'd4;
   localparam logic [2:0] OP_MCLR = 3'd5;
+  localparam logic [2:0] OP_CHECK = 3'd6;
+  localparam logic [2:0] OP_WRITE = 3'd7;
 
   // traffic modes
   localparam int LK_OFF = 0;
@@ -50,7 +52,13 @@ module tb;
   logic [4:0] op_cover_len;
   logic [19:0] op_cover_nh;
   logic [5:0] op_mask_idx;
+  logic [47:0] op_mask;
   logic op_done;
+  logic op_bad;
+  logic bad_valid;
+  logic bad_ready = 1'b1;
+  logic bad_family;
+  logic [15:0] bad_top16;
   logic err_valid;
   logic [63:0] err_rec;
   logic err_drop;
@@ -81,7 +89,13 @@ module tb;
       .upd_idx_op_cover_len  (op_cover_len),
       .upd_idx_op_cover_nh   (op_cover_nh),
       .upd_idx_op_mask_idx   (op_mask_idx),
+      .upd_idx_op_mask       (op_mask),
       .idx_upd_op_done       (op_done),
+      .idx_upd_op_bad        (op_bad),
+      .idx_upd_bad_valid     (bad_valid),
+      .upd_idx_bad_ready     (bad_ready),
+      .idx_upd_bad_family    (bad_family),
+      .idx_upd_bad_top16     (bad_top16),
       .idx_err_valid         (err_valid),
       .idx_err_rec           (err_rec),
       .idx_err_drop          (err_drop)
@@ -174,7 +188,7 @@ module tb;
   // expected entry after one op, from the op rules
   function automatic logic [73:0] apply_op(logic [73:0] d, bit fam, logic [2:0] code,
                                            logic [4:0] len, logic [19:0] nh, bit cv, logic [4:0] cl,
-                                           logic [19:0] cn, int midx);
+                                           logic [19:0] cn, int midx, logic [47:0] wmask = '0);
     logic [73:0] n = d;
     bit valid = d[0];
     int slen = d[5:1];
@@ -195,6 +209,13 @@ module tb;
       OP_MOD:  if (valid && slen == len) n[25:6] = nh;
       OP_MSET: if (midx < mask_bits) n[26+midx] = 1'b1;
       OP_MCLR: if (midx < mask_bits) n[26+midx] = 1'b0;
+      OP_WRITE: begin
+        n = '0;
+        n[0] = cv;
+        n[5:1] = cl[4:0];
+        n[25:6] = cn[19:0];
+        for (int i = 0; i < mask_bits; i++) n[26+i] = wmask[i];
+      end
       default: ;
     endcase
     return n;
@@ -361,14 +382,36 @@ module tb;
     if (rst_n && err_drop === 1'b1 && err_valid !== 1'b1) fail("drop without a record");
   end
 
+  // reports for repair, as the engine pops them
+  logic [16:0] reports[$];
+
+  always @(posedge clk) begin
+    if (rst_n && bad_valid === 1'b1 && bad_ready === 1'b1) reports.push_back({bad_family, bad_top16});
+    if (rst_n && $isunknown(bad_valid)) fail("report valid unknown");
+  end
+
+  task automatic expect_reports(string what, logic [16:0] want[$]);
+    repeat (8) @(negedge clk);
+    if (reports != want) begin
+      string got = "";
+      string exp = "";
+      foreach (reports[i]) got = {got, $sformatf(" %05h", reports[i])};
+      foreach (want[i]) exp = {exp, $sformatf(" %05h", want[i])};
+      fail($sformatf("%s: reports%s, want%s", what, got, exp));
+    end
+    reports.delete();
+  endtask
+
   // engine port
   int op_cycles;
+  logic op_bad_seen;
   int done_count = 0;
 
   always @(posedge clk) if (rst_n && op_done === 1'b1) done_count++;
 
   task automatic run_op(logic [2:0] code, bit fam, int top, int count, int len = 0, int nh = 0,
-                        bit cv = 0, int cl = 0, int cn = 0, int midx = 0);
+                        bit cv = 0, int cl = 0, int cn = 0, int midx = 0,
+                        logic [47:0] wmask = '0);
     int watchdog;
     int first;
     int last;
@@ -376,11 +419,12 @@ module tb;
     pending.delete();
     if (code != OP_INIT) begin
       first = top;
-      last  = (code == OP_MSET || code == OP_MCLR) ? top : top + count - 1;
+      last  = (code == OP_MSET || code == OP_MCLR || code == OP_CHECK || code == OP_WRITE) ?
+          top : top + count - 1;
       for (int e = first; e <= last; e++) begin
         int k = key(fam, e);
-        if (!poisoned.exists(k))
-          pending[k] = apply_op(model[fam][e], fam, code, len, nh, cv, cl, cn, midx);
+        if (!poisoned.exists(k) || code == OP_WRITE)
+          pending[k] = apply_op(model[fam][e], fam, code, len, nh, cv, cl, cn, midx, wmask);
       end
     end
     @(negedge clk);
@@ -396,20 +440,24 @@ module tb;
     op_cover_len = cv ? cl[4:0] : 'x;
     op_cover_nh = cv ? cn[19:0] : 'x;
     op_mask_idx = midx[5:0];
+    op_mask = (code == OP_WRITE) ? wmask : 'x;
     // fields an op does not use are left undriven
     if (code == OP_INIT) begin
       op_family = 'x;
       op_top16  = 'x;
       op_count  = 'x;
     end
-    if (code == OP_MSET || code == OP_MCLR) begin
+    if (code == OP_MSET || code == OP_MCLR || code == OP_CHECK || code == OP_WRITE) begin
       op_count = 'x;
       op_len = 'x;
       op_nh = 'x;
     end else begin
       op_mask_idx = 'x;
     end
-    if (code != OP_DEL) begin
+    if (code == OP_WRITE) begin
+      op_cover_len = cl[4:0];
+      op_cover_nh  = cn[19:0];
+    end else if (code != OP_DEL) begin
       op_cover_valid = 'x;
       op_cover_len = 'x;
       op_cover_nh = 'x;
@@ -420,7 +468,10 @@ module tb;
     while (1) begin
       @(posedge clk);
       op_cycles++;
-      if (op_done === 1'b1) break;
+      if (op_done === 1'b1) begin
+        op_bad_seen = op_bad;
+        break;
+      end
       if (op_cycles > watchdog) begin
         fail($sformatf("op %0d on %0d/%04h x%0d did not finish", code, fam, top, count));
         $fatal(1, "walk watchdog");
@@ -441,7 +492,10 @@ module tb;
       end
       poisoned.delete();
     end else begin
-      foreach (pending[k]) model[k/ENTRIES][k%ENTRIES] = pending[k];
+      foreach (pending[k]) begin
+        model[k/ENTRIES][k%ENTRIES] = pending[k];
+        if (code == OP_WRITE) poisoned.delete(k);
+      end
     end
     pending.delete();
     repeat (4) @(negedge clk);
@@ -604,6 +658,115 @@ module tb;
     end
   endtask
 
+  // reports of uncorrectable entries, CHECK and WRITE
+  task automatic report_tests;
+    int ents[6] = '{16'h2000, 16'h2003, 16'h2104, 16'h2205, 16'h2306, 16'h2407};
+    int e6 = 16'h9abd;
+    logic [81:0] w;
+    logic [47:0] wmask;
+    drain();
+    err_log.delete();
+    reports.delete();
+    foreach (ents[i]) begin
+      w = mem_read(0, ents[i]);
+      w[2] = ~w[2];
+      w[20] = ~w[20];
+      mem_write(0, ents[i], w);
+      poisoned[key(0, ents[i])] = 1;
+    end
+
+    // a corrected entry is not reported
+    w = mem_read(0, 16'h2800);
+    mem_write(0, 16'h2800, w ^ 82'h10);
+    direct_lookup(0, 16'h2800, 0);
+    mem_write(0, 16'h2800, w);
+    expect_reports("corrected lookup", {});
+
+    // repeated lookups of one bad entry take one place
+    bad_ready = 1'b0;
+    repeat (5) direct_lookup(0, ents[0], 1);
+    direct_lookup(0, ents[1], 1);
+    if (bad_valid !== 1'b1 || {bad_family, bad_top16} !== {1'b0, 16'(ents[0])})
+      fail("oldest report not at the head");
+    // the queue holds four, further reports are dropped
+    for (int i = 2; i < 6; i++) direct_lookup(0, ents[i], 1);
+    bad_ready = 1'b1;
+    expect_reports("queue of four", '{{1'b0, 16'(ents[0])}, {1'b0, 16'(ents[1])}, {1'b0, 16'(ents[2])},
+                                      {1'b0, 16'(ents[3])}});
+    if (bad_valid !== 1'b0) fail("queue not empty after four pops");
+
+    // a dropped report comes again at the next read
+    direct_lookup(0, ents[4], 1);
+    expect_reports("report after a drop", '{{1'b0, 16'(ents[4])}});
+
+    // a walk over a bad entry logs and reports it
+    lk_mode = LK_OFF;
+    err_log.delete();
+    run_op(OP_INS, 0, ents[5] & ~3, 4, 14, 20'h13579);
+    expect_record("uncorrectable walk", ents[5], rec_word0(8'd0, 0, 2, 1), 0);
+    expect_reports("walk over a bad entry", '{{1'b0, 16'(ents[5])}});
+    check_range(0, ents[5] & ~3, 4);
+
+    // CHECK flags a bad entry, quietly
+    err_log.delete();
+    run_op(OP_CHECK, 0, ents[0], 1);
+    if (op_bad_seen !== 1'b1) fail("CHECK of a bad entry not flagged");
+    run_op(OP_CHECK, 0, 16'h3001, 1);
+    if (op_bad_seen !== 1'b0) fail("CHECK of a clean entry flagged");
+    w = mem_read(0, 16'h3002);
+    mem_write(0, 16'h3002, w ^ 82'h100);
+    run_op(OP_CHECK, 0, 16'h3002, 1);
+    if (op_bad_seen !== 1'b0) fail("CHECK of a corrected entry flagged");
+    mem_write(0, 16'h3002, w);
+    if (err_log.size() != 0) fail("CHECK logged a record");
+    expect_reports("CHECK", {});
+
+    // WRITE replaces a bad entry whole, quietly
+    wmask = {$urandom, $urandom};
+    run_op(OP_WRITE, 0, ents[0], 1, 0, 0, 1, 9, 20'habcde, 0, wmask);
+    check_range(0, ents[0], 1);
+    if (model[0][ents[0]] !== {32'd0, wmask[15:0], 20'habcde, 5'd9, 1'b1})
+      fail("WRITE model entry");
+    if (err_log.size() != 0) fail("WRITE logged a record");
+    expect_reports("WRITE", {});
+    direct_lookup(0, ents[0], 0);
+    if (err_log.size() != 0) fail("record after WRITE");
+    expect_reports("lookup after WRITE", {});
+
+    // IPv6, with the whole mask, under lookups of that RAM
+    w = mem_read(1, e6);
+    w[0] = ~w[0];
+    w[77] = ~w[77];
+    mem_write(1, e6, w);
+    poisoned[key(1, e6)] = 1;
+    direct_lookup(1, e6, 1);
+    expect_reports("IPv6 lookup", '{{1'b1, 16'(e6)}});
+    err_log.delete();
+    lk_mode = LK_ONE_RAM;
+    lk_fam_sel = 1'b0;
+    lk_parity_sel = 1'b1;
+    wmask = {$urandom, $urandom};
+    run_op(OP_WRITE, 1, e6, 1, 0, 0, 0, 0, 0, 0, wmask);
+    drain();
+    check_range(1, e6, 1);
+    if (model[1][e6] !== {wmask, 26'd0}) fail("WRITE without a short part");
+    direct_lookup(1, e6, 0);
+    if (err_log.size() != 0) fail("record after the IPv6 WRITE");
+    expect_reports("IPv6 WRITE", {});
+
+    // INIT empties the queue
+    bad_ready = 1'b0;
+    direct_lookup(0, ents[1], 1);
+    if (bad_valid !== 1'b1) fail("no report before INIT");
+    lk_mode = LK_OFF;
+    run_op(OP_INIT, 0, 0, 0);
+    if (bad_valid !== 1'b0) fail("report survived INIT");
+    bad_ready = 1'b1;
+    expect_reports("INIT", {});
+    check_range(0, 0, ENTRIES);
+    err_log.delete();
+  endtask
+
   int walk_cycles_idle;
 
   initial begin
@@ -619,6 +782,7 @@ module tb;
     op_cover_len = '0;
     op_cover_nh = '0;
     op_mask_idx = '0;
+    op_mask = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
@@ -682,6 +846,7 @@ module tb;
     end
 
     error_tests();
+    report_tests();
 
     // final contents
     drain();
