@@ -198,8 +198,8 @@ module jl_idx_lane #(
       JL_IOP_WRITE: begin
         lane_change = 1'b1;
         lane_new[JL_IE_VALID_BIT] = op_cover_valid;
-        lane_new[JL_IE_LEN_LSB+:JL_SLEN_W] = op_cover_len;
-        lane_new[JL_IE_NH_LSB+:JL_NH_W] = op_cover_nh;
+        lane_new[JL_IE_LEN_LSB+:JL_SLEN_W] = op_cover_len & {JL_SLEN_W{op_cover_valid}};
+        lane_new[JL_IE_NH_LSB+:JL_NH_W] = op_cover_nh & {JL_NH_W{op_cover_valid}};
         lane_new[JL_IE_MASK_LSB+:JL_NLONG] = op_family ? op_mask :
             {{(JL_NLONG - JL_NLONG_V4) {1'b0}}, op_mask[JL_NLONG_V4-1:0]};
       end

@@ -183,6 +183,12 @@ module jl_top #(
   wire [         JL_NH_W-1:0]   upd_idx_op_cover_nh;
   wire [       JL_LIDX_W-1:0]   upd_idx_op_mask_idx;
   wire                          idx_upd_op_done;
+  wire [        JL_NLONG-1:0]   upd_idx_op_mask;
+  wire                          idx_upd_op_bad;
+  wire                          idx_upd_bad_valid;
+  wire                          upd_idx_bad_ready;
+  wire                          idx_upd_bad_family;
+  wire [        JL_TOP_W-1:0]   idx_upd_bad_top16;
 
   // engine port of jl_bf
   wire                          upd_bf_init_req;
@@ -241,6 +247,7 @@ module jl_top #(
   wire [                 3:0]   upd_stat_code;
   wire [                 5:0]   upd_stat_moves;
   wire [                 2:0]   upd_stat_sat;
+  wire                          upd_stat_rebuild;
 
   jl_rst_sync u_rst_sync (
       .clk       (clk),
@@ -308,7 +315,13 @@ module jl_top #(
       .upd_idx_op_cover_len  (upd_idx_op_cover_len),
       .upd_idx_op_cover_nh   (upd_idx_op_cover_nh),
       .upd_idx_op_mask_idx   (upd_idx_op_mask_idx),
+      .upd_idx_op_mask       (upd_idx_op_mask),
       .idx_upd_op_done       (idx_upd_op_done),
+      .idx_upd_op_bad        (idx_upd_op_bad),
+      .idx_upd_bad_valid     (idx_upd_bad_valid),
+      .upd_idx_bad_ready     (upd_idx_bad_ready),
+      .idx_upd_bad_family    (idx_upd_bad_family),
+      .idx_upd_bad_top16     (idx_upd_bad_top16),
       .idx_err_valid         (idx_err_valid),
       .idx_err_rec           (idx_err_rec),
       .idx_err_drop          (idx_err_drop)
@@ -506,7 +519,13 @@ module jl_top #(
       .upd_idx_op_cover_len  (upd_idx_op_cover_len),
       .upd_idx_op_cover_nh   (upd_idx_op_cover_nh),
       .upd_idx_op_mask_idx   (upd_idx_op_mask_idx),
+      .upd_idx_op_mask       (upd_idx_op_mask),
       .idx_upd_op_done       (idx_upd_op_done),
+      .idx_upd_op_bad        (idx_upd_op_bad),
+      .idx_upd_bad_valid     (idx_upd_bad_valid),
+      .upd_idx_bad_ready     (upd_idx_bad_ready),
+      .idx_upd_bad_family    (idx_upd_bad_family),
+      .idx_upd_bad_top16     (idx_upd_bad_top16),
       .upd_bf_init_req       (upd_bf_init_req),
       .bf_upd_init_done      (bf_upd_init_done),
       .upd_bf_wr_req         (upd_bf_wr_req),
@@ -535,7 +554,8 @@ module jl_top #(
       .upd_stat_opcode       (upd_stat_opcode),
       .upd_stat_code         (upd_stat_code),
       .upd_stat_moves        (upd_stat_moves),
-      .upd_stat_sat          (upd_stat_sat)
+      .upd_stat_sat          (upd_stat_sat),
+      .upd_stat_rebuild      (upd_stat_rebuild)
   );
 
   jl_csr u_csr (
@@ -604,6 +624,7 @@ module jl_top #(
       .upd_stat_code        (upd_stat_code),
       .upd_stat_moves       (upd_stat_moves),
       .upd_stat_sat         (upd_stat_sat),
+      .upd_stat_rebuild     (upd_stat_rebuild),
       .irq                  (irq)
   );
 

@@ -2,8 +2,8 @@
 // from its bucket reads, relocation search and counter reads, writes the
 // counter memory, waits for the fence, and then performs the command's
 // on-chip writes in order, each acknowledged before the next. Between
-// commands it rewrites filter words reported with bad parity, and it runs
-// table initialisation.
+// commands it rewrites filter words reported with bad parity, rebuilds index
+// entries reported uncorrectable, and it runs table initialisation.
 module jl_upd #(
     parameter BF_WORD_AW   = 12,
     parameter HT_BUCKET_AW = 14
@@ -85,7 +85,15 @@ module jl_upd #(
     output reg  [ 4:0] upd_idx_op_cover_len,
     output reg  [19:0] upd_idx_op_cover_nh,
     output reg  [ 5:0] upd_idx_op_mask_idx,
+    output reg  [47:0] upd_idx_op_mask,
     input  wire        idx_upd_op_done,
+    input  wire        idx_upd_op_bad,
+
+    // index entries to rebuild
+    input  wire        idx_upd_bad_valid,
+    output wire        upd_idx_bad_ready,
+    input  wire        idx_upd_bad_family,
+    input  wire [15:0] idx_upd_bad_top16,
 
     // filter port
     output reg                   upd_bf_init_req,
@@ -120,7 +128,8 @@ module jl_upd #(
     output reg  [ 3:0] upd_stat_opcode,
     output reg  [ 3:0] upd_stat_code,
     output reg  [ 5:0] upd_stat_moves,
-    output reg  [ 2:0] upd_stat_sat
+    output reg  [ 2:0] upd_stat_sat,
+    output reg         upd_stat_rebuild
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -163,6 +172,8 @@ module jl_upd #(
   localparam [4:0] ST_REPAIR = 5'd20;
   localparam [4:0] ST_INIT_DRAIN = 5'd21;
   localparam [4:0] ST_INIT_RUN = 5'd22;
+  localparam [4:0] ST_FIX_CHECK = 5'd23;
+  localparam [4:0] ST_FIX_WRITE = 5'd24;
 
   // init parts
   localparam INIT_IDX = 0;
@@ -187,6 +198,7 @@ module jl_upd #(
   reg  [          JL_LIDX_W-1:0] upd_lidx_q;
   reg  [             JL_TOP_W:0] upd_walk_count_q;
   reg                            upd_repair_q;
+  reg                            upd_fix_q;
   wire                           upd_insert = (upd_op_q == JL_OP_INSERT);
   wire                           upd_delete = (upd_op_q == JL_OP_DELETE);
   wire                           upd_modify = (upd_op_q == JL_OP_MODIFY);
@@ -240,8 +252,8 @@ module jl_upd #(
   reg  [           JL_STS_W-1:0] upd_sts_data_q;
 
   // counters
-  reg  [                    1:0] upd_issue_q;
-  reg  [                    1:0] upd_resp_q;
+  reg  [                    2:0] upd_issue_q;
+  reg  [                    2:0] upd_resp_q;
   reg                            upd_mem_err_q;
   reg  [          JL_AXI_DW-1:0] upd_filter_beat_q;
   reg  [          JL_AXI_DW-1:0] upd_length_beat_q;
@@ -250,7 +262,7 @@ module jl_upd #(
   wire [                    2:0] upd_sat_s3;
   wire [          JL_AXI_DW-1:0] upd_length_new_s3;
   wire                           upd_length_zero_s3;
-  wire [                    1:0] upd_cnt_need;
+  wire [                    2:0] upd_cnt_need;
   wire                           upd_mem_rd_valid;
   wire                           upd_mem_rd_ready;
   wire                           upd_mem_rd_rsp_valid;
@@ -300,15 +312,58 @@ module jl_upd #(
   wire                           upd_sts_fire;
   reg                            upd_bad;
 
+  // index repair
+  wire                           upd_fix_idle;
+  wire                           upd_fix_block_cmd;
+  wire                           upd_fix_start;
+  wire                           upd_fix_family;
+  wire [           JL_TOP_W-1:0] upd_fix_top16;
+  wire                           upd_fix_end_ok;
+  wire                           upd_fix_end_fail;
+  wire [           JL_NLONG-1:0] upd_fix_mask;
+  reg  [          JL_AXI_AW-1:8] upd_fix_laddr_q;
+  wire [          JL_AXI_AW-1:0] upd_fix_rd_addr;
+
   assign upd_cmd_fire = s_cmd_tvalid && s_cmd_tready;
   assign upd_sts_fire = upd_sts_valid_q && m_sts_tready;
   assign upd_kick_limit = (csr_kick_limit > JL_KICK_LIMIT_MAX) ? JL_KICK_LIMIT_MAX[1:0] : csr_kick_limit[1:0];
   assign upd_fence_clear = (upd_snap_q == {JL_SLOTS{1'b0}}) && (upd_settle_q == 2'd0);
 
-  // intake, repairs go first
-  assign s_cmd_tready = (upd_state_q == ST_IDLE) && csr_upd_enable && upd_init_done_q &&
-      !upd_init_busy_q && !upd_sts_valid_q && !bf_upd_perr_valid;
+  // intake, parity repairs go first and index repairs take turns with commands
+  assign upd_fix_idle = (upd_state_q == ST_IDLE) && upd_init_done_q && !upd_init_busy_q &&
+      !bf_upd_perr_valid;
+  assign s_cmd_tready = upd_fix_idle && csr_upd_enable && !upd_sts_valid_q && !upd_fix_block_cmd;
   assign upd_bf_perr_ready = (upd_state_q == ST_IDLE) && upd_init_done_q && !upd_init_busy_q;
+
+  jl_upd_fix u_fix (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .idx_upd_bad_valid (idx_upd_bad_valid),
+      .upd_idx_bad_ready (upd_idx_bad_ready),
+      .idx_upd_bad_family(idx_upd_bad_family),
+      .idx_upd_bad_top16 (idx_upd_bad_top16),
+      .fix_idle          (upd_fix_idle),
+      .fix_cmd_waiting   (s_cmd_tvalid && csr_upd_enable && !upd_sts_valid_q),
+      .fix_cmd_accept    (upd_cmd_fire),
+      .fix_init          (csr_init_start),
+      .fix_block_cmd     (upd_fix_block_cmd),
+      .fix_start         (upd_fix_start),
+      .fix_family        (upd_fix_family),
+      .fix_top16         (upd_fix_top16),
+      .fix_end_ok        (upd_fix_end_ok),
+      .fix_end_fail      (upd_fix_end_fail),
+      .fix_beat_valid    (upd_fix_q && (upd_state_q == ST_CNT_READ) && upd_mem_rd_rsp_valid),
+      .fix_beat_index    (upd_resp_q),
+      .fix_beat_data     (upd_mem_rd_rsp_data),
+      .fix_mask          (upd_fix_mask)
+  );
+
+  assign upd_fix_end_ok = upd_fix_q && (upd_state_q == ST_FIX_WRITE) && upd_idx_op_req &&
+      idx_upd_op_done;
+  assign upd_fix_end_fail = upd_fix_q &&
+      (((upd_state_q == ST_CNT_READ) && (upd_resp_q == upd_cnt_need) && upd_mem_err_q) ||
+       ((upd_state_q == ST_DECIDE) && upd_cover_q && (upd_match_a_q == 4'd0) &&
+        (upd_match_b_q == 4'd0) && upd_any_err_q));
 
   // malformed command
   always @(*) begin
@@ -381,11 +436,13 @@ module jl_upd #(
       .cnt_length_zero_s3(upd_length_zero_s3)
   );
 
-  // counter memory requests: the filter beat first, then the length count
-  assign upd_cnt_need = upd_repair_q ? 2'd1 : 2'd2;
+  // counter memory requests: the filter beat first, then the length count;
+  // a repair reads the length-count beats of its /16 instead
+  assign upd_cnt_need = upd_fix_q ? (upd_family_q ? 3'd6 : 3'd2) : (upd_repair_q ? 3'd1 : 3'd2);
   assign upd_mem_rd_valid = (upd_state_q == ST_CNT_READ) && (upd_issue_q != upd_cnt_need);
   assign upd_mem_wr_valid = (upd_state_q == ST_CNT_WRITE) && (upd_issue_q != upd_cnt_need);
-  assign upd_mem_wr_strb  = (upd_issue_q == 2'd0) ? {32{1'b1}} : (32'hF << upd_laddr_q[BEAT_LSB-1:0]);
+  assign upd_mem_wr_strb  = (upd_issue_q == 3'd0) ? {32{1'b1}} : (32'hF << upd_laddr_q[BEAT_LSB-1:0]);
+  assign upd_fix_rd_addr = {upd_fix_laddr_q, upd_issue_q, {BEAT_LSB{1'b0}}};
 
   jl_upd_mem #(
       .BF_WORD_AW(BF_WORD_AW)
@@ -394,14 +451,14 @@ module jl_upd #(
       .rst_n           (rst_n),
       .mem_rd_valid    (upd_mem_rd_valid),
       .mem_rd_ready    (upd_mem_rd_ready),
-      .mem_rd_addr     ((upd_issue_q == 2'd0) ? upd_faddr_q : upd_laddr_q),
+      .mem_rd_addr     (upd_fix_q ? upd_fix_rd_addr : ((upd_issue_q == 3'd0) ? upd_faddr_q : upd_laddr_q)),
       .mem_rd_rsp_valid(upd_mem_rd_rsp_valid),
       .mem_rd_rsp_data (upd_mem_rd_rsp_data),
       .mem_rd_rsp_error(upd_mem_rd_rsp_error),
       .mem_wr_valid    (upd_mem_wr_valid),
       .mem_wr_ready    (upd_mem_wr_ready),
-      .mem_wr_addr     ((upd_issue_q == 2'd0) ? upd_faddr_q : upd_laddr_q),
-      .mem_wr_data     ((upd_issue_q == 2'd0) ? upd_filter_new_s3 : upd_length_new_s3),
+      .mem_wr_addr     ((upd_issue_q == 3'd0) ? upd_faddr_q : upd_laddr_q),
+      .mem_wr_data     ((upd_issue_q == 3'd0) ? upd_filter_new_s3 : upd_length_new_s3),
       .mem_wr_strb     (upd_mem_wr_strb),
       .mem_wr_rsp_valid(upd_mem_wr_rsp_valid),
       .mem_wr_rsp_error(upd_mem_wr_rsp_error),
@@ -506,14 +563,15 @@ module jl_upd #(
       upd_wait_q        <= {WAIT_W{1'b0}};
       upd_op_q          <= {JL_CMD_OP_W{1'b0}};
       upd_repair_q      <= 1'b0;
+      upd_fix_q         <= 1'b0;
       upd_cover_q       <= 1'b0;
       upd_cover_len_q   <= {JL_LEN_W{1'b0}};
       upd_reloc_q       <= 1'b0;
       upd_code_q        <= JL_ST_OK;
       upd_moves_q       <= {JL_STS_MOVES_W{1'b0}};
       upd_sts_valid_q   <= 1'b0;
-      upd_issue_q       <= 2'd0;
-      upd_resp_q        <= 2'd0;
+      upd_issue_q       <= 3'd0;
+      upd_resp_q        <= 3'd0;
       upd_mem_err_q     <= 1'b0;
       upd_zero_req_q    <= 1'b0;
       upd_init_busy_q   <= 1'b0;
@@ -534,10 +592,12 @@ module jl_upd #(
       upd_stat_code     <= 4'd0;
       upd_stat_moves    <= 6'd0;
       upd_stat_sat      <= 3'd0;
+      upd_stat_rebuild  <= 1'b0;
     end else begin
       upd_reloc_start_q <= 1'b0;
       upd_reloc_exec_q  <= 1'b0;
       upd_stat_sat      <= 3'd0;
+      upd_stat_rebuild  <= upd_fix_end_ok;
 
       // statistics follow the status
       upd_stat_cmd      <= upd_sts_fire;
@@ -559,6 +619,7 @@ module jl_upd #(
         ST_IDLE: begin
           upd_cover_q  <= 1'b0;
           upd_repair_q <= 1'b0;
+          upd_fix_q    <= 1'b0;
           upd_wait_q   <= {WAIT_W{1'b0}};
           if (upd_init_busy_q) begin
             upd_state_q <= ST_INIT_DRAIN;
@@ -571,6 +632,28 @@ module jl_upd #(
           end else if (bf_upd_perr_valid && upd_bf_perr_ready) begin
             upd_repair_q <= 1'b1;
             upd_state_q  <= ST_REPAIR;
+          end else if (upd_fix_start) begin
+            upd_fix_q   <= 1'b1;
+            upd_state_q <= ST_FIX_CHECK;
+          end
+        end
+
+        // a clean entry means the report is stale
+        ST_FIX_CHECK: begin
+          if (!upd_idx_op_req) begin
+            upd_idx_op_req <= 1'b1;
+          end else if (idx_upd_op_done) begin
+            upd_idx_op_req <= 1'b0;
+            upd_state_q    <= idx_upd_op_bad ? ST_CNT_READ : ST_IDLE;
+          end
+        end
+
+        ST_FIX_WRITE: begin
+          if (!upd_idx_op_req) begin
+            upd_idx_op_req <= 1'b1;
+          end else if (idx_upd_op_done) begin
+            upd_idx_op_req <= 1'b0;
+            upd_state_q    <= ST_SNAP;
           end
         end
 
@@ -625,7 +708,7 @@ module jl_upd #(
               upd_state_q       <= ST_FENCE;
             end else if (upd_any_err_q) begin
               upd_code_q  <= JL_ST_ECC_ERROR;
-              upd_state_q <= ST_STATUS;
+              upd_state_q <= upd_fix_q ? ST_IDLE : ST_STATUS;
             end else if (upd_cover_len_q == {JL_LEN_W{1'b0}}) begin
               upd_cover_valid_q <= 1'b0;
               upd_state_q       <= ST_FENCE;
@@ -712,12 +795,17 @@ module jl_upd #(
             end
           end
           if (upd_resp_q == upd_cnt_need) begin
-            upd_issue_q   <= 2'd0;
-            upd_resp_q    <= 2'd0;
+            upd_issue_q   <= 3'd0;
+            upd_resp_q    <= 3'd0;
             upd_mem_err_q <= 1'b0;
             if (upd_mem_err_q) begin
               upd_code_q  <= JL_ST_MEM_ERROR;
-              upd_state_q <= upd_repair_q ? ST_IDLE : ST_STATUS;
+              upd_state_q <= (upd_repair_q || upd_fix_q) ? ST_IDLE : ST_STATUS;
+            end else if (upd_fix_q) begin
+              // the short part comes from the longest covering route, /16 down to /0
+              upd_cover_q     <= 1'b1;
+              upd_cover_len_q <= LEN_SHORT_MAX;
+              upd_state_q     <= ST_HASH;
             end else begin
               upd_state_q <= ST_CNT_CALC;
             end
@@ -735,7 +823,7 @@ module jl_upd #(
         ST_CNT_WRITE: begin
           if (upd_mem_wr_valid && upd_mem_wr_ready) begin
             upd_issue_q <= upd_issue_q + 1'b1;
-            if (upd_issue_q == 2'd0 && upd_insert) begin
+            if (upd_issue_q == 3'd0 && upd_insert) begin
               upd_stat_sat <= upd_sat_s3;
             end
           end
@@ -746,8 +834,8 @@ module jl_upd #(
             end
           end
           if (upd_resp_q == upd_cnt_need) begin
-            upd_issue_q   <= 2'd0;
-            upd_resp_q    <= 2'd0;
+            upd_issue_q   <= 3'd0;
+            upd_resp_q    <= 3'd0;
             upd_mem_err_q <= 1'b0;
             if (upd_mem_err_q) begin
               // a delete has already removed its entry
@@ -763,7 +851,9 @@ module jl_upd #(
 
         ST_FENCE: begin
           if (upd_fence_clear) begin
-            if (upd_repair_q) begin
+            if (upd_fix_q) begin
+              upd_state_q <= ST_FIX_WRITE;
+            end else if (upd_repair_q) begin
               upd_state_q <= ST_FILTER;
             end else if (upd_insert) begin
               upd_state_q <= upd_long_q ? ST_FILTER : (upd_reloc_q ? ST_RELOC_EXEC : ST_ENTRY);
@@ -772,7 +862,7 @@ module jl_upd #(
             end else begin
               upd_state_q <= ST_ENTRY;
             end
-            upd_reloc_exec_q <= upd_insert && !upd_long_q && upd_reloc_q && !upd_repair_q;
+            upd_reloc_exec_q <= upd_insert && !upd_long_q && upd_reloc_q && !upd_repair_q && !upd_fix_q;
           end
         end
 
@@ -836,7 +926,7 @@ module jl_upd #(
         end
 
         ST_SNAP: begin
-          upd_state_q <= upd_repair_q ? ST_IDLE : ST_STATUS;
+          upd_state_q <= (upd_repair_q || upd_fix_q) ? ST_IDLE : ST_STATUS;
         end
 
         ST_STATUS: begin
@@ -898,6 +988,16 @@ module jl_upd #(
       upd_loc_bank_q   <= s_cmd_tdata[JL_CMD_LOC_BANK_LSB+:JL_HT_BANK_W];
       upd_loc_bucket_q <= s_cmd_tdata[JL_CMD_LOC_BUCKET_LSB+:JL_HT_BUCKET_AW_MAX];
       upd_loc_way_q    <= s_cmd_tdata[JL_CMD_LOC_WAY_LSB+:JL_HT_WAY_W];
+    end else if (upd_fix_start) begin
+      upd_family_q <= upd_fix_family;
+      upd_prefix_q <= {upd_fix_top16, {(JL_PFX_W - JL_TOP_W) {1'b0}}};
+    end
+    if (upd_state_q == ST_FIX_CHECK) begin
+      upd_fix_laddr_q <= upd_lcnt_base_q[JL_AXI_AW-1:8] + {
+        {(JL_AXI_AW - 1 - JL_TOP_W - 8) {1'b0}},
+        upd_family_q,
+        upd_prefix_q[JL_PFX_W-1-:JL_TOP_W]
+      };
     end
     if (upd_state_q == ST_DECODE) begin
       upd_long_q       <= (upd_len_q > LEN_SHORT_MAX);
@@ -982,7 +1082,7 @@ module jl_upd #(
   // counter beats
   always @(posedge clk) begin
     if (upd_state_q == ST_CNT_READ && upd_mem_rd_rsp_valid) begin
-      if (upd_resp_q == 2'd0) begin
+      if (upd_resp_q == 3'd0) begin
         upd_filter_beat_q <= upd_mem_rd_rsp_data;
       end else begin
         upd_length_beat_q <= upd_mem_rd_rsp_data;
@@ -1033,6 +1133,8 @@ module jl_upd #(
   always @(posedge clk) begin
     if (!upd_idx_op_req) begin
       case (upd_state_q)
+        ST_FIX_CHECK: upd_idx_op_code <= JL_IOP_CHECK;
+        ST_FIX_WRITE: upd_idx_op_code <= JL_IOP_WRITE;
         ST_MASK: upd_idx_op_code <= upd_insert ? JL_IOP_MASK_SET : JL_IOP_MASK_CLR;
         ST_WALK:
         upd_idx_op_code <= upd_insert ? JL_IOP_SHORT_INS : (upd_delete ? JL_IOP_SHORT_DEL : JL_IOP_SHORT_MOD);
@@ -1047,6 +1149,7 @@ module jl_upd #(
       upd_idx_op_cover_len   <= upd_cover_found_len_q;
       upd_idx_op_cover_nh    <= upd_cover_nh_q;
       upd_idx_op_mask_idx    <= upd_lidx_q;
+      upd_idx_op_mask        <= upd_fix_mask;
     end
   end
 

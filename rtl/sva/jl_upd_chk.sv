@@ -47,7 +47,17 @@ module jl_upd_chk #(
     input logic [ 4:0] upd_idx_op_cover_len,
     input logic [19:0] upd_idx_op_cover_nh,
     input logic [ 5:0] upd_idx_op_mask_idx,
+    input logic [47:0] upd_idx_op_mask,
     input logic        idx_upd_op_done,
+    input logic        idx_upd_op_bad,
+
+    input logic        idx_upd_bad_valid,
+    input logic        upd_idx_bad_ready,
+    input logic        upd_stat_rebuild,
+    input logic [ 4:0] upd_state_q,
+    input logic        upd_fix_q,
+    input logic        upd_fix_end_ok,
+    input logic        upd_fix_end_fail,
 
     input logic                  upd_bf_init_req,
     input logic                  bf_upd_init_done,
@@ -227,6 +237,8 @@ module jl_upd_chk #(
       upd_idx_op_cover_nh
   ) && $stable(
       upd_idx_op_mask_idx
+  ) && $stable(
+      upd_idx_op_mask
   ));
   a_bf_init_held :
   assert property (@(posedge clk) disable iff (!rst_n) upd_bf_init_req && !bf_upd_init_done |=> upd_bf_init_req);
@@ -271,8 +283,34 @@ module jl_upd_chk #(
   ) |-> chk_fence_clear);
   a_fence_bf :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(upd_bf_wr_req) |-> chk_fence_clear);
+  // CHECK only reads, every other index op may write
   a_fence_idx :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(upd_idx_op_req) |-> chk_fence_clear);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(upd_idx_op_req) && upd_idx_op_code != 3'd6 |-> chk_fence_clear);
+
+  // index repair runs between commands and writes only what it rebuilt
+  localparam logic [4:0] ST_IDLE = 5'd0;
+  a_fix_pop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_idx_bad_ready |-> upd_state_q == ST_IDLE);
+  a_fix_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_idx_op_req && upd_idx_op_code inside {3'd6, 3'd7} |-> upd_fix_q);
+  a_fix_no_bucket_write :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_fix_q |-> !(upd_prb_req && upd_prb_write));
+  a_fix_no_counter_write :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_fix_q |-> !m_axi_awvalid);
+  a_fix_no_filter_write :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_fix_q |-> !upd_bf_wr_req);
+  a_fix_holds_commands :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_fix_q && upd_state_q != ST_IDLE |-> !s_cmd_tready);
+  a_fix_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(upd_fix_end_ok && upd_fix_end_fail));
+  a_fix_stat :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_stat_rebuild |-> $past(upd_fix_end_ok));
+  c_fix_ok :
+  cover property (@(posedge clk) upd_fix_end_ok);
+  c_fix_fail :
+  cover property (@(posedge clk) upd_fix_end_fail);
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       upd_bf_init_req

@@ -5,6 +5,7 @@ rtl/jl_upd_cnt.v
 rtl/jl_upd_mem.v
 rtl/jl_upd_match.v
 rtl/jl_upd_reloc.v
+rtl/jl_upd_fix.v
 rtl/jl_upd.v
 rtl/sva/jl_upd_chk.sv
 dv/unit/upd/tb_upd.sv

@@ -79,7 +79,13 @@ module tb;
   wire [4:0] upd_idx_op_cover_len;
   wire [19:0] upd_idx_op_cover_nh;
   wire [5:0] upd_idx_op_mask_idx;
+  wire [47:0] upd_idx_op_mask;
   logic idx_upd_op_done = 0;
+  logic idx_upd_op_bad = 0;
+  logic idx_upd_bad_valid = 0;
+  wire upd_idx_bad_ready;
+  logic idx_upd_bad_family = 0;
+  logic [15:0] idx_upd_bad_top16 = 0;
   wire upd_bf_init_req;
   logic bf_upd_init_done = 0;
   wire upd_bf_wr_req;
@@ -107,6 +113,7 @@ module tb;
   wire [3:0] upd_stat_opcode, upd_stat_code;
   wire [5:0] upd_stat_moves;
   wire [2:0] upd_stat_sat;
+  wire upd_stat_rebuild;
 
   jl_upd #(
       .BF_WORD_AW  (BF_WORD_AW),
@@ -172,7 +179,13 @@ module tb;
       .upd_idx_op_cover_len(upd_idx_op_cover_len),
       .upd_idx_op_cover_nh(upd_idx_op_cover_nh),
       .upd_idx_op_mask_idx(upd_idx_op_mask_idx),
+      .upd_idx_op_mask(upd_idx_op_mask),
       .idx_upd_op_done(idx_upd_op_done),
+      .idx_upd_op_bad(idx_upd_op_bad),
+      .idx_upd_bad_valid(idx_upd_bad_valid),
+      .upd_idx_bad_ready(upd_idx_bad_ready),
+      .idx_upd_bad_family(idx_upd_bad_family),
+      .idx_upd_bad_top16(idx_upd_bad_top16),
       .upd_bf_init_req(upd_bf_init_req),
       .bf_upd_init_done(bf_upd_init_done),
       .upd_bf_wr_req(upd_bf_wr_req),
@@ -201,7 +214,8 @@ module tb;
       .upd_stat_opcode(upd_stat_opcode),
       .upd_stat_code(upd_stat_code),
       .upd_stat_moves(upd_stat_moves),
-      .upd_stat_sat(upd_stat_sat)
+      .upd_stat_sat(upd_stat_sat),
+      .upd_stat_rebuild(upd_stat_rebuild)
   );
 
   int errors = 0;
@@ -383,6 +397,10 @@ module tb;
   logic [4:0] idx_len[2][65536];
   logic [19:0] idx_nh[2][65536];
   logic [47:0] idx_mask[2][65536];
+  bit idx_bad[2][65536];  // entries that read uncorrectable
+  logic [16:0] bad_q[$];  // reports waiting in the index unit
+  int fix_checks = 0, fix_writes = 0;
+  longint fix_write_cycle = 0;
   int idx_wait = -1;
   int idx_inits = 0;
   logic [2:0] idx_last_code;
@@ -394,10 +412,13 @@ module tb;
     else if (idx_wait == 0) begin
       automatic int f = upd_idx_op_family;
       idx_last_code = upd_idx_op_code;
+      idx_upd_op_bad <= 0;
       case (upd_idx_op_code)
         0: begin
+          bad_q.delete();
           for (int ff = 0; ff < 2; ff++)
           for (int t = 0; t < 65536; t++) begin
+            idx_bad[ff][t] = 0;
             idx_valid[ff][t] = 0;
             idx_len[ff][t] = 0;
             idx_nh[ff][t] = 0;
@@ -407,6 +428,11 @@ module tb;
         end
         1, 2, 3: begin
           for (int t = upd_idx_op_top16; t < upd_idx_op_top16 + upd_idx_op_count; t++) begin
+            // a bad entry is left as it is and reported
+            if (idx_bad[f][t]) begin
+              bad_q.push_back({f[0], t[15:0]});
+              continue;
+            end
             if (upd_idx_op_code == 1 && (!idx_valid[f][t] || idx_len[f][t] < upd_idx_op_len)) begin
               idx_valid[f][t] = 1;
               idx_len[f][t] = upd_idx_op_len;
@@ -422,12 +448,28 @@ module tb;
           events.push_back("W");
         end
         4: begin
-          idx_mask[f][upd_idx_op_top16][upd_idx_op_mask_idx] = 1;
+          if (idx_bad[f][upd_idx_op_top16]) bad_q.push_back({f[0], upd_idx_op_top16});
+          else idx_mask[f][upd_idx_op_top16][upd_idx_op_mask_idx] = 1;
           events.push_back("S");
         end
         5: begin
-          idx_mask[f][upd_idx_op_top16][upd_idx_op_mask_idx] = 0;
+          if (idx_bad[f][upd_idx_op_top16]) bad_q.push_back({f[0], upd_idx_op_top16});
+          else idx_mask[f][upd_idx_op_top16][upd_idx_op_mask_idx] = 0;
           events.push_back("X");
+        end
+        6: begin
+          idx_upd_op_bad <= idx_bad[f][upd_idx_op_top16];
+          fix_checks++;
+        end
+        7: begin
+          automatic int t = upd_idx_op_top16;
+          idx_valid[f][t] = upd_idx_op_cover_valid;
+          idx_len[f][t] = upd_idx_op_cover_valid ? upd_idx_op_cover_len : 0;
+          idx_nh[f][t] = upd_idx_op_cover_valid ? upd_idx_op_cover_nh : 0;
+          idx_mask[f][t] = f ? upd_idx_op_mask : {32'd0, upd_idx_op_mask[15:0]};
+          idx_bad[f][t] = 0;
+          fix_writes++;
+          fix_write_cycle = cycle;
         end
         default: fail("unknown index operation");
       endcase
@@ -436,11 +478,23 @@ module tb;
     end
   end
 
+  // report queue of the index unit
+  always @(posedge clk) begin
+    if (rst_n && idx_upd_bad_valid && upd_idx_bad_ready) void'(bad_q.pop_front());
+  end
+  always @(negedge clk) begin
+    idx_upd_bad_valid  <= rst_n && bad_q.size() > 0;
+    idx_upd_bad_family <= bad_q.size() > 0 ? bad_q[0][16] : 1'b0;
+    idx_upd_bad_top16  <= bad_q.size() > 0 ? bad_q[0][15:0] : 16'd0;
+  end
+
   // counter memory model with in-order responses and error injection
 
   logic [255:0] mem[int];
   int mem_lat_min = 1, mem_lat_max = 30;
   bit fail_next_read = 0, fail_next_write = 0;
+  int fail_read_at = -1;  // the read with this number fails
+  int rd_beats[$];  // beats read, in order
   int failed_writes[$];  // beat numbers whose write failed
   longint err_addr_q[$];
   typedef struct {
@@ -508,9 +562,10 @@ module tb;
           fail($sformatf("read of beat %h while a write to it is outstanding", beat));
         r.due = cycle + $urandom_range(mem_lat_min, mem_lat_max);
         r.beat = beat;
-        r.err = fail_next_read;
+        r.err = fail_next_read || (reads_issued == fail_read_at);
         fail_next_read = 0;
         rq.push_back(r);
+        rd_beats.push_back(beat);
         reads_issued++;
       end
       if (m_axi_awvalid && m_axi_awready) begin
@@ -617,10 +672,12 @@ module tb;
   logic [127:0] fence_mask = 0;
   bit first_write_due = 0;
   int fence_checks = 0;
+  int fix_fence_checks = 0;
   int slot_life[128];
   bit long_lookups = 0;
   bit lookups_on = 1;
-  wire onchip_write_start = (upd_prb_req && upd_prb_write) || upd_bf_wr_req || upd_idx_op_req;
+  wire onchip_write_start = (upd_prb_req && upd_prb_write) || upd_bf_wr_req ||
+      (upd_idx_op_req && upd_idx_op_code != 6);
   logic onchip_write_start_q = 0;
   always @(posedge clk) begin
     automatic logic [127:0] next = rob_upd_pending;
@@ -644,7 +701,12 @@ module tb;
       fence_checks++;
     end
     // every write done leaves the lookups then in flight behind the fence
-    if ((prb_upd_done && upd_prb_write) || bf_upd_wr_done || (idx_upd_op_done && idx_last_code != 0))
+    if (onchip_write_start && !onchip_write_start_q && upd_idx_op_req && upd_idx_op_code == 7) begin
+      if ((fence_mask & rob_upd_pending) != 0) fail("index repair write before the fence cleared");
+      fix_fence_checks++;
+    end
+    if ((prb_upd_done && upd_prb_write) || bf_upd_wr_done ||
+        (idx_upd_op_done && idx_last_code != 0 && idx_last_code != 6))
       fence_mask <= next | rob_upd_pending;
   end
 
@@ -1053,6 +1115,260 @@ module tb;
     return r;
   endfunction
 
+  // index repair
+
+  int rebuild_pulses = 0;
+  longint cmd_accept_cycle = 0;
+  always @(posedge clk) begin
+    if (rst_n && upd_stat_rebuild) rebuild_pulses++;
+    if (rst_n && s_cmd_tvalid && s_cmd_tready) cmd_accept_cycle = cycle;
+  end
+
+  // the entry a rebuild must write, from the table and the counts in memory
+  task automatic fix_expect(bit fam, logic [15:0] top, output bit v, output logic [4:0] l,
+                            output logic [19:0] nh, output logic [47:0] mask);
+    v = 0;
+    l = 0;
+    nh = 0;
+    mask = 0;
+    for (int len = 16; len >= 0; len--) begin
+      logic [71:0] k = route_key(fam, len, {top, 48'd0});
+      if (routes_nh.exists(k)) begin
+        v  = 1;
+        l  = len;
+        nh = routes_nh[k];
+        break;
+      end
+    end
+    for (int i = 0; i < (fam ? 48 : 16); i++) begin
+      int a = LCNT_BASE + 4 * ((fam * 65536 + top) * 64 + i);
+      logic [255:0] d = mem_read(a >> 5);
+      mask[i] = (d[(a%32)*8+:32] != 0);
+    end
+  endtask
+
+  task automatic check_fixed(bit fam, logic [15:0] top, string what);
+    bit v;
+    logic [4:0] l;
+    logic [19:0] nh;
+    logic [47:0] mask;
+    fix_expect(fam, top, v, l, nh, mask);
+    if (idx_bad[fam][top]) fail($sformatf("%s: entry %0d/%h still bad", what, fam, top));
+    else if (idx_valid[fam][top] != v || idx_len[fam][top] != l || idx_nh[fam][top] != nh ||
+             idx_mask[fam][top] != mask)
+      fail($sformatf(
+           "%s: entry %0d/%h rebuilt as %0d /%0d nh %h mask %h, want %0d /%0d nh %h mask %h",
+           what, fam, top, idx_valid[fam][top], idx_len[fam][top], idx_nh[fam][top],
+           idx_mask[fam][top], v, l, nh, mask));
+  endtask
+
+  // an entry goes bad in the index and a lookup reports it
+  task automatic break_entry(bit fam, logic [15:0] top, bit report = 1);
+    idx_bad[fam][top] = 1;
+    idx_valid[fam][top] = $urandom_range(0, 1);
+    idx_len[fam][top] = $urandom;
+    idx_nh[fam][top] = $urandom;
+    idx_mask[fam][top] = {$urandom, $urandom};
+    if (report) bad_q.push_back({fam, top});
+  endtask
+
+  // wait until no report is left and the engine is idle
+  task automatic fix_settle(int limit, output longint took);
+    longint start = cycle;
+    @(posedge clk);
+    while (bad_q.size() != 0 || upd_csr_busy) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail("repair did not finish");
+        break;
+      end
+    end
+    took = cycle - start;
+  endtask
+
+  task automatic fix_one(bit fam, logic [15:0] top, string what, bit want_long, bit want_short);
+    longint took;
+    int writes = fix_writes, pulses = rebuild_pulses, reads = reads_issued;
+    bit v;
+    logic [4:0] l;
+    logic [19:0] nh;
+    logic [47:0] mask;
+    fix_expect(fam, top, v, l, nh, mask);
+    if (want_short && !v) fail($sformatf("%s: no short route to rebuild from", what));
+    if (want_long && mask == 0) fail($sformatf("%s: no long route to rebuild from", what));
+    rd_beats.delete();
+    break_entry(fam, top);
+    fix_settle(20000, took);
+    repeat (4) @(posedge clk);
+    check_fixed(fam, top, what);
+    if (fix_writes != writes + 1) fail($sformatf("%s: %0d index writes", what, fix_writes - writes));
+    if (rebuild_pulses != pulses + 1) fail($sformatf("%s: rebuild statistic %0d", what, rebuild_pulses - pulses));
+    if (reads_issued - reads != (fam ? 6 : 2)) fail($sformatf("%s: %0d count reads", what, reads_issued - reads));
+    foreach (rd_beats[i])
+    if (rd_beats[i] != ((LCNT_BASE + 256 * (fam * 65536 + top)) >> 5) + i)
+      fail($sformatf("%s: read %0d of beat %h", what, i, rd_beats[i]));
+    $display("%s: rebuilt in %0d cycles", what, took);
+  endtask
+
+  // read behind a write to the same beat, on a master of its own whose
+  // memory holds the write response until released
+  logic mx_rd_valid = 0, mx_wr_valid = 0, mx_hold_b = 1;
+  logic [31:0] mx_rd_addr = 0, mx_wr_addr = 0;
+  logic [255:0] mx_wr_data = 0;
+  wire mx_rd_ready, mx_rd_rsp_valid, mx_rd_rsp_error, mx_wr_ready, mx_wr_rsp_valid, mx_wr_rsp_error;
+  wire [255:0] mx_rd_rsp_data;
+  wire mx_zero_done;
+  wire mx_awvalid, mx_wvalid, mx_bready, mx_arvalid, mx_rready, mx_wlast;
+  wire [3:0] mx_awid, mx_arid;
+  wire [31:0] mx_awaddr, mx_araddr, mx_wstrb;
+  wire [7:0] mx_awlen, mx_arlen;
+  wire [2:0] mx_awsize, mx_arsize;
+  wire [1:0] mx_awburst, mx_arburst;
+  wire [255:0] mx_wdata;
+  logic mx_bvalid = 0, mx_rvalid = 0;
+  logic [255:0] mx_rdata = 0;
+  wire mx_err_valid;
+  wire [63:0] mx_err_rec;
+  logic [255:0] mx_mem[int];
+  longint mx_b_cycle = -1, mx_ar_cycles[$];
+  logic [31:0] mx_ar_addrs[$];
+  int mx_r_due = -1;
+  logic [31:0] mx_r_addr;
+  int mx_aw_beat = -1;
+
+  jl_upd_mem #(
+      .BF_WORD_AW(BF_WORD_AW)
+  ) u_mem_only (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mem_rd_valid    (mx_rd_valid),
+      .mem_rd_ready    (mx_rd_ready),
+      .mem_rd_addr     (mx_rd_addr),
+      .mem_rd_rsp_valid(mx_rd_rsp_valid),
+      .mem_rd_rsp_data (mx_rd_rsp_data),
+      .mem_rd_rsp_error(mx_rd_rsp_error),
+      .mem_wr_valid    (mx_wr_valid),
+      .mem_wr_ready    (mx_wr_ready),
+      .mem_wr_addr     (mx_wr_addr),
+      .mem_wr_data     (mx_wr_data),
+      .mem_wr_strb     ({32{1'b1}}),
+      .mem_wr_rsp_valid(mx_wr_rsp_valid),
+      .mem_wr_rsp_error(mx_wr_rsp_error),
+      .mem_zero_req    (1'b0),
+      .mem_zero_done   (mx_zero_done),
+      .mem_fcnt_base   (FCNT_BASE),
+      .mem_lcnt_base   (LCNT_BASE),
+      .m_axi_awvalid   (mx_awvalid),
+      .m_axi_awready   (1'b1),
+      .m_axi_awid      (mx_awid),
+      .m_axi_awaddr    (mx_awaddr),
+      .m_axi_awlen     (mx_awlen),
+      .m_axi_awsize    (mx_awsize),
+      .m_axi_awburst   (mx_awburst),
+      .m_axi_wvalid    (mx_wvalid),
+      .m_axi_wready    (1'b1),
+      .m_axi_wdata     (mx_wdata),
+      .m_axi_wstrb     (mx_wstrb),
+      .m_axi_wlast     (mx_wlast),
+      .m_axi_bvalid    (mx_bvalid),
+      .m_axi_bready    (mx_bready),
+      .m_axi_bresp     (2'b00),
+      .m_axi_arvalid   (mx_arvalid),
+      .m_axi_arready   (1'b1),
+      .m_axi_arid      (mx_arid),
+      .m_axi_araddr    (mx_araddr),
+      .m_axi_arlen     (mx_arlen),
+      .m_axi_arsize    (mx_arsize),
+      .m_axi_arburst   (mx_arburst),
+      .m_axi_rvalid    (mx_rvalid),
+      .m_axi_rready    (mx_rready),
+      .m_axi_rdata     (mx_rdata),
+      .m_axi_rresp     (2'b00),
+      .mem_err_valid   (mx_err_valid),
+      .mem_err_rec     (mx_err_rec)
+  );
+
+  // its memory: data lands with the write beat, the response waits for release
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mx_bvalid <= 0;
+      mx_rvalid <= 0;
+      mx_aw_beat = -1;
+      mx_r_due = -1;
+    end else begin
+      if (mx_awvalid) mx_aw_beat = mx_awaddr >> 5;
+      if (mx_wvalid) mx_mem[mx_aw_beat] = mx_wdata;
+      if (mx_bvalid && mx_bready) begin
+        mx_bvalid <= 0;
+        mx_b_cycle = cycle;
+      end else if (!mx_bvalid && mx_aw_beat >= 0 && !mx_hold_b) begin
+        mx_bvalid  <= 1;
+        mx_aw_beat = -1;
+      end
+      if (mx_arvalid) begin
+        mx_ar_cycles.push_back(cycle);
+        mx_ar_addrs.push_back(mx_araddr);
+        mx_r_due  = 3;
+        mx_r_addr = mx_araddr;
+      end
+      if (mx_rvalid && mx_rready) mx_rvalid <= 0;
+      if (mx_r_due > 0) mx_r_due--;
+      else if (mx_r_due == 0) begin
+        mx_rvalid <= 1;
+        mx_rdata  <= mx_mem.exists(mx_r_addr >> 5) ? mx_mem[mx_r_addr>>5] : '0;
+        mx_r_due = -1;
+      end
+    end
+  end
+
+  task automatic mem_hazard_test();
+    logic [31:0] beat_x = LCNT_BASE + 32 * 77;
+    logic [31:0] beat_y = LCNT_BASE + 32 * 78;
+    logic [255:0] got;
+    mx_hold_b = 1;
+    @(negedge clk);
+    mx_wr_addr  = beat_x + 8;
+    mx_wr_data  = {8{32'hC0DE_0001}};
+    mx_wr_valid = 1;
+    @(posedge clk);
+    while (!mx_wr_ready) @(posedge clk);
+    @(negedge clk);
+    mx_wr_valid = 0;
+    // the read of the same beat is held while the response is outstanding
+    mx_rd_addr  = beat_x;
+    mx_rd_valid = 1;
+    repeat (40) begin
+      @(posedge clk);
+      if (mx_rd_ready) fail("read of a beat accepted while its write waits for the response");
+      if (mx_arvalid) fail("read issued while a write to its beat waits for the response");
+    end
+    if (mx_bvalid) fail("held write response given");
+    // a read of another beat goes ahead
+    @(negedge clk);
+    mx_rd_addr = beat_y;
+    @(posedge clk);
+    if (!mx_rd_ready) fail("read of another beat held behind the write");
+    @(negedge clk);
+    mx_rd_addr = beat_x;
+    repeat (10) @(posedge clk);
+    if (mx_ar_addrs.size() != 1 || mx_ar_addrs[0] != beat_y)
+      fail("only the read of the other beat may be issued");
+    // release the response, then the held read goes out and sees the data
+    @(negedge clk);
+    mx_hold_b = 0;
+    while (!mx_rd_ready) @(posedge clk);
+    @(negedge clk);
+    mx_rd_valid = 0;
+    while (!(mx_rd_rsp_valid && mx_ar_addrs.size() == 2)) @(posedge clk);
+    got = mx_rd_rsp_data;
+    if (mx_ar_addrs[1] != beat_x) fail("held read not issued");
+    if (mx_b_cycle < 0 || mx_ar_cycles[1] <= mx_b_cycle)
+      fail($sformatf("held read issued in cycle %0d, write response in %0d", mx_ar_cycles[1], mx_b_cycle));
+    if (got != {8{32'hC0DE_0001}}) fail("held read did not return the written data");
+    $display("read behind a held write: response in cycle %0d, read issued in cycle %0d", mx_b_cycle,
+             mx_ar_cycles[1]);
+  endtask
+
   // test sequence
 
   int code;
@@ -1075,6 +1391,9 @@ module tb;
     repeat (5) @(posedge clk);
     if (s_cmd_tready) fail("command ready before initialisation");
     csr_upd_enable <= 1;
+
+    mem_hazard_test();
+    tests_passed++;
 
     // initialisation with counter zeroing
     init_table(0);
@@ -1318,6 +1637,127 @@ module tb;
     if (fence_checks == 0) fail("fence never checked");
 
     $display("routes installed %0d of %0d entries", routes_nh.size(), 32 * NBUCKET);
+
+    // index repair: IPv4 and IPv6 entries with short and long routes under them
+    begin
+      route_cmd(OP_INS, 0, 8, {8'h0A, 56'd0}, 20'h00808, 0, 0, code);
+      route_cmd(OP_INS, 0, 16, {tops[0], 48'd0}, 20'h01616, 0, 0, code);
+      route_cmd(OP_INS, 0, 20, {tops[0], 4'h3, 44'd0}, 20'h02020, 0, 0, code);
+      route_cmd(OP_INS, 0, 31, {tops[0], 15'h1234, 1'b0, 32'd0}, 20'h03131, 0, 0, code);
+      fix_one(0, tops[0], "IPv4 /16 entry", 1, 1);
+      route_cmd(OP_INS, 1, 12, {tops[3][15:4], 52'd0}, 20'h11212, 0, 0, code);
+      route_cmd(OP_INS, 1, 40, {tops[3], 24'hABCDEF, 24'd0}, 20'h14040, 0, 0, code);
+      route_cmd(OP_INS, 1, 64, {tops[3], 48'h0000_1234_5678}, 20'h16464, 0, 0, code);
+      fix_one(1, tops[3], "IPv6 /16 entry", 1, 1);
+      // the cover is shorter than /16, and an entry with nothing under it
+      route_cmd(OP_DEL, 0, 16, {tops[0], 48'd0}, 0, 0, 0, code);
+      fix_one(0, tops[0], "IPv4 entry under a shorter cover", 1, 1);
+      fix_one(0, 16'h7E5A, "empty IPv4 entry", 0, 0);
+      fix_one(1, 16'h7E5A, "empty IPv6 entry", 0, 0);
+      check_index();
+      check_counters();
+      tests_passed++;
+    end
+
+    // a stale report costs a check and nothing else
+    begin
+      automatic int writes = fix_writes, checks = fix_checks, reads = reads_issued;
+      automatic longint took;
+      bad_q.push_back({1'b0, tops[1]});
+      fix_settle(1000, took);
+      if (fix_checks != checks + 1 || fix_writes != writes || reads_issued != reads)
+        fail("stale report did more than a check");
+      tests_passed++;
+    end
+
+    // a counter read error leaves the entry bad, and the retry rebuilds it
+    begin
+      automatic int writes = fix_writes;
+      automatic longint fail_cycle, start = cycle, took;
+      automatic bit stale_before;
+      fail_read_at = reads_issued + 3;
+      rd_beats.delete();
+      break_entry(1, tops[3]);
+      while (reads_issued <= fail_read_at) @(posedge clk);
+      fail_cycle = cycle;
+      while (upd_csr_busy) @(posedge clk);
+      repeat (4) @(posedge clk);
+      if (fix_writes != writes) fail("entry written after a counter read error");
+      if (!idx_bad[1][tops[3]]) fail("entry not left bad after a counter read error");
+      if (!upd_csr_cnt_stale) fail("counter-stale flag not set by a repair read error");
+      fail_read_at = -1;
+      while (fix_writes == writes && cycle - fail_cycle < 5000) @(posedge clk);
+      if (fix_writes != writes + 1) fail("failed repair not retried");
+      else if (fix_write_cycle - fail_cycle < 1024)
+        fail($sformatf("retry after %0d cycles, before the 1,024-cycle wait", fix_write_cycle - fail_cycle));
+      $display("read error in cycle %0d, retry wrote the entry %0d cycles later", fail_cycle - start,
+               fix_write_cycle - fail_cycle);
+      fix_settle(1000, took);
+      check_fixed(1, tops[3], "entry after the retry");
+      tests_passed++;
+    end
+
+    // an unreadable hash entry on the way down to the cover leaves the entry bad
+    begin
+      automatic int writes = fix_writes;
+      automatic logic [15:0] top = 16'h5A5A;
+      automatic int bank, bucket, way = -1, len;
+      automatic longint start, took;
+      // the first length from /16 down with a free way in one of its buckets
+      for (len = 16; len > 0 && way < 0; len--) begin
+        automatic logic [71:0] k = route_key(0, len, {top, 48'd0});
+        for (int side = 0; side < 2 && way < 0; side++) begin
+          bank   = side ? bank_b(k) : bank_a(k);
+          bucket = side ? bucket_b(k) : bucket_a(k);
+          for (int w = 0; w < 4; w++)
+          if (way < 0 && !ht[bank][bucket][w][0] && !ht_err[bank][bucket][w]) way = w;
+        end
+      end
+      if (way < 0) fail("no free way for the hash error");
+      else begin
+        ht_err[bank][bucket][way] = 1;
+        break_entry(0, top);
+        start = cycle;
+        while (upd_csr_busy || bad_q.size() != 0 || cycle - start < 4) @(posedge clk);
+        if (fix_writes != writes || !idx_bad[0][top]) fail("entry rebuilt past an unreadable hash entry");
+        // clear entry mends the way, then the retry finds the cover
+        ht_err[bank][bucket][way] = 0;
+        ht[bank][bucket][way] = '0;
+        while (fix_writes == writes && cycle - start < 5000) @(posedge clk);
+        fix_settle(1000, took);
+        check_fixed(0, top, "entry after the hash error");
+        if (cycle - start < 1024) fail("hash-error retry came before its wait");
+      end
+      tests_passed++;
+    end
+
+    // a command arriving during a repair waits for it, and takes turns with reports
+    begin
+      automatic longint took;
+      automatic int writes = fix_writes;
+      fork
+        begin
+          break_entry(0, tops[1]);
+          break_entry(1, tops[2]);
+          break_entry(0, tops[2]);
+        end
+        begin
+          repeat (3) @(posedge clk);
+          route_cmd(OP_INS, 0, 24, {tops[1], 8'h77, 40'd0}, 20'h02424, 0, 0, code);
+        end
+      join
+      if (cmd_accept_cycle < fix_write_cycle && fix_writes == writes)
+        fail("command accepted before the repair it arrived during");
+      if (fix_writes - writes > 1) fail($sformatf("%0d repairs ran ahead of a waiting command", fix_writes - writes));
+      fix_settle(20000, took);
+      if (fix_writes != writes + 3) fail($sformatf("%0d of 3 repairs done", fix_writes - writes));
+      check_fixed(0, tops[1], "entry repaired around a command");
+      check_fixed(1, tops[2], "second queued entry");
+      check_fixed(0, tops[2], "third queued entry");
+      check_index();
+      if (fix_fence_checks == 0) fail("repair write fence never checked");
+      tests_passed++;
+    end
 
     // initialisation requested while a command runs: the command finishes first
     begin
