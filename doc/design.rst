@@ -182,10 +182,11 @@ jl_upd to jl_idx
    uncorrectable error is left as it is, logged and reported for repair.
    CHECK reads entry ``_top16`` and returns ``idx_upd_op_bad`` with
    ``done``, set when the entry read with an uncorrectable error. WRITE
-   writes entry ``_top16`` whole with fresh check bits: short part
-   (``_cover_valid``, ``_cover_len``, ``_cover_nh``) and mask ``_mask``,
-   whatever its read gave. CHECK and WRITE neither log nor report the
-   entry. The walk uses every cycle in which no lookup reads the RAM it
+   ignores what it reads and writes entry ``_top16`` whole with fresh check
+   bits: short part (``_cover_valid``, and ``_cover_len`` and ``_cover_nh``,
+   which are written as 0 when ``_cover_valid`` is clear) and mask
+   ``_mask`` (bits 15:0 for IPv4). CHECK and WRITE neither log nor report
+   the entry. The walk uses every cycle in which no lookup reads the RAM it
    needs. A read and the write of the same entry are separate RAM cycles,
    and a held cycle writes one entry and reads the next, which is in the
    other RAM.
@@ -202,7 +203,7 @@ jl_upd to jl_bf
    every bank to 0. ``bf_upd_perr_*`` is a valid/ready queue of words that
    read with bad parity; ``jl_bf`` drops a report when its queue of 4 is
    full, and the engine rewrites each reported word from its counter beat
-   between commands.
+   between commands (see Index repair for the order of jobs).
 
 jl_upd to jl_prb
    ``upd_prb_req`` with ``_write`` clear reads bucket ``_bucket`` of bank
@@ -318,17 +319,33 @@ Detection and the report queue
    empties the queue, since every entry is rewritten.
 
 Choosing the next job
-   The engine starts a repair only from its idle state, never inside a
-   command, so no command's writes fall between a repair's reads and its
-   write. In the idle state it takes, in this order: initialisation, a
-   filter parity report, an index repair, a command. A command that is
-   waiting goes ahead of the next repair once a repair has run since the
-   last command was accepted (``upd_fix_yield_q``), so reports that keep
-   coming cannot hold commands off. A command that arrives during a repair
-   waits for it to finish, which ``s_cmd_tready`` shows. A repair is taken
-   from the retry slot when its wait has run out, otherwise from the head of
-   the queue. A queued report of the entry in the retry slot is popped and
-   discarded.
+   The engine has two kinds of background job, the rewrite of a filter word
+   reported with bad parity and the repair of an index entry. It starts one
+   only from its idle state, never inside a command, so no command's writes
+   fall between a job's reads and its write. ``jl_upd_fix`` makes the choice
+   in the idle state:
+
+   #. Initialisation, when requested, goes first.
+   #. A waiting command goes next if a background job has run since the
+      last command was accepted (``job_yield_q``).
+   #. Otherwise a background job runs if one is available. When both kinds
+      are, they take turns (``job_turn_fix_q``).
+   #. Otherwise the waiting command is accepted.
+
+   So while a command waits, at most one background job runs before it, and
+   neither kind of report can hold off the other or the commands, however
+   fast the reports come. A command that arrives during a job waits for it
+   to finish, which ``s_cmd_tready`` shows. A repair is taken from the retry
+   slot when its wait has run out, otherwise from the head of the queue. A
+   queued report of the entry in the retry slot is popped and discarded.
+
+   A parity report of the word that was rewritten last, arriving within
+   ``JL_FIX_RETRY_WAIT`` (1,024) cycles of the end of that rewrite, is also
+   popped and discarded. ``jl_bf`` keeps refilling its queue while a bad
+   word is read, so such a report was most likely made before the rewrite
+   landed. If the word really went bad again, for example with a stuck bit,
+   its queries stay positive, which costs probes but never an answer, and it
+   is rewritten at the next report after the window.
 
 Steps of a repair
    #. Check. Index op CHECK reads the entry. If it reads without an
@@ -350,9 +367,11 @@ Steps of a repair
    #. Fence. As before a command's first on-chip write, the engine waits
       until every lookup accepted before the previous on-chip write has its
       result.
-   #. Write. Index op WRITE writes the entry whole with fresh check bits.
-      Its lane reads the entry first, like any walk, and writes whatever
-      the read gave.
+   #. Write. Index op WRITE writes the entry whole: the short part from
+      step 3 and the mask from step 2, with fresh check bits. Its lane
+      reads the entry first, like any walk, but the read data is ignored
+      (even when uncorrectable); the read only keeps the lane's RAM cycles
+      in the same pattern as a walk.
    #. Snapshot. The fence snapshot is retaken after the write, as after a
       parity rewrite, and ``upd_stat_rebuild`` pulses.
 

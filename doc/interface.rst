@@ -596,9 +596,10 @@ and their check bits are described under Hashing and table formats.
   /16, length ``17 + i``) is nonzero. It is written in one RAM write with
   fresh check bits, and statistics counter 0x190 counts it.
 * A repair runs between commands, never inside one. While it runs,
-  STATUS.ENGINE_BUSY is set and ``s_cmd_tready`` is low. When a command is
-  waiting, at most one repair runs before it (filter parity rewrites also go
-  ahead of commands, as before).
+  STATUS.ENGINE_BUSY is set and ``s_cmd_tready`` is low. Repairs and the
+  rewrites of filter words with bad parity are background jobs: while a
+  command is waiting, at most one background job runs before it is
+  accepted, and the two kinds take turns when both are pending.
 * A repair reads the length counts of its (family, /16): 2 beats for IPv4
   and 6 for IPv6, from ``LCNT_BASE + 256 * (family * 65536 + top16)``
   upward, single-beat reads as for commands, and it writes no counter. A

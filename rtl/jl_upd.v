@@ -312,9 +312,11 @@ module jl_upd #(
   wire                           upd_sts_fire;
   reg                            upd_bad;
 
-  // index repair
-  wire                           upd_fix_idle;
-  wire                           upd_fix_block_cmd;
+  // background jobs and index repair
+  wire                           upd_job_idle;
+  wire                           upd_job_block_cmd;
+  wire                           upd_parity_start;
+  wire                           upd_parity_end;
   wire                           upd_fix_start;
   wire                           upd_fix_family;
   wire [           JL_TOP_W-1:0] upd_fix_top16;
@@ -329,28 +331,34 @@ module jl_upd #(
   assign upd_kick_limit = (csr_kick_limit > JL_KICK_LIMIT_MAX) ? JL_KICK_LIMIT_MAX[1:0] : csr_kick_limit[1:0];
   assign upd_fence_clear = (upd_snap_q == {JL_SLOTS{1'b0}}) && (upd_settle_q == 2'd0);
 
-  // intake, parity repairs go first and index repairs take turns with commands
-  assign upd_fix_idle = (upd_state_q == ST_IDLE) && upd_init_done_q && !upd_init_busy_q &&
-      !bf_upd_perr_valid;
-  assign s_cmd_tready = upd_fix_idle && csr_upd_enable && !upd_sts_valid_q && !upd_fix_block_cmd;
-  assign upd_bf_perr_ready = (upd_state_q == ST_IDLE) && upd_init_done_q && !upd_init_busy_q;
+  // intake; background jobs take turns with waiting commands
+  assign upd_job_idle = (upd_state_q == ST_IDLE) && upd_init_done_q && !upd_init_busy_q;
+  assign s_cmd_tready = upd_job_idle && csr_upd_enable && !upd_sts_valid_q && !upd_job_block_cmd;
+  assign upd_parity_end = upd_repair_q && (upd_state_q == ST_FILTER) && upd_bf_wr_req && bf_upd_wr_done;
 
-  jl_upd_fix u_fix (
+  jl_upd_fix #(
+      .BF_WORD_AW(BF_WORD_AW)
+  ) u_fix (
       .clk               (clk),
       .rst_n             (rst_n),
+      .bf_upd_perr_valid (bf_upd_perr_valid),
+      .upd_bf_perr_ready (upd_bf_perr_ready),
+      .bf_upd_perr_bank  (bf_upd_perr_bank),
+      .bf_upd_perr_word  (bf_upd_perr_word),
       .idx_upd_bad_valid (idx_upd_bad_valid),
       .upd_idx_bad_ready (upd_idx_bad_ready),
       .idx_upd_bad_family(idx_upd_bad_family),
       .idx_upd_bad_top16 (idx_upd_bad_top16),
-      .fix_idle          (upd_fix_idle),
-      .fix_cmd_waiting   (s_cmd_tvalid && csr_upd_enable && !upd_sts_valid_q),
-      .fix_cmd_accept    (upd_cmd_fire),
-      .fix_init          (csr_init_start),
-      .fix_block_cmd     (upd_fix_block_cmd),
+      .job_idle          (upd_job_idle),
+      .job_cmd_waiting   (s_cmd_tvalid && csr_upd_enable && !upd_sts_valid_q),
+      .job_cmd_accept    (upd_cmd_fire),
+      .job_init          (csr_init_start),
+      .job_block_cmd     (upd_job_block_cmd),
+      .job_parity_start  (upd_parity_start),
+      .job_parity_end    (upd_parity_end),
       .fix_start         (upd_fix_start),
       .fix_family        (upd_fix_family),
       .fix_top16         (upd_fix_top16),
-      .fix_end_ok        (upd_fix_end_ok),
       .fix_end_fail      (upd_fix_end_fail),
       .fix_beat_valid    (upd_fix_q && (upd_state_q == ST_CNT_READ) && upd_mem_rd_rsp_valid),
       .fix_beat_index    (upd_resp_q),
@@ -629,7 +637,7 @@ module jl_upd #(
             upd_code_q  <= JL_ST_OK;
             upd_moves_q <= {JL_STS_MOVES_W{1'b0}};
             upd_state_q <= ST_DECODE;
-          end else if (bf_upd_perr_valid && upd_bf_perr_ready) begin
+          end else if (upd_parity_start) begin
             upd_repair_q <= 1'b1;
             upd_state_q  <= ST_REPAIR;
           end else if (upd_fix_start) begin
@@ -1047,7 +1055,7 @@ module jl_upd #(
         upd_bf_word_q,
         {BEAT_LSB{1'b0}}
       };
-    end else if (upd_state_q == ST_IDLE && bf_upd_perr_valid && upd_bf_perr_ready && !upd_cmd_fire) begin
+    end else if (upd_parity_start) begin
       upd_bf_bank_q <= bf_upd_perr_bank;
       upd_bf_word_q <= bf_upd_perr_word;
     end

@@ -367,6 +367,7 @@ module tb;
 
   logic [63:0] bfw[32][NWORD];
   int bf_wait = -1;
+  int parity_rewrites = 0;
   int bf_init_wait = -1;
   always @(posedge clk) begin
     bf_upd_wr_done   <= 0;
@@ -376,7 +377,9 @@ module tb;
     else if (bf_wait > 0) bf_wait <= bf_wait - 1;
     else if (bf_wait == 0) begin
       bfw[upd_bf_wr_bank][upd_bf_wr_word] = upd_bf_wr_data;
-      events.push_back("F");
+      // parity rewrites run between commands and are counted apart
+      if (dut.upd_repair_q) parity_rewrites++;
+      else events.push_back("F");
       bf_upd_wr_done <= 1;
       bf_wait <= -1;
     end
@@ -1119,9 +1122,17 @@ module tb;
 
   int rebuild_pulses = 0;
   longint cmd_accept_cycle = 0;
+  int jobs_while_waiting = 0, jobs_while_waiting_max = 0;
   always @(posedge clk) begin
     if (rst_n && upd_stat_rebuild) rebuild_pulses++;
-    if (rst_n && s_cmd_tvalid && s_cmd_tready) cmd_accept_cycle = cycle;
+    if (rst_n && s_cmd_tvalid && s_cmd_tready) begin
+      cmd_accept_cycle = cycle;
+      jobs_while_waiting = 0;
+    end else if (rst_n && s_cmd_tvalid && (dut.upd_parity_start || dut.upd_fix_start)) begin
+      jobs_while_waiting++;
+      if (jobs_while_waiting > jobs_while_waiting_max) jobs_while_waiting_max = jobs_while_waiting;
+      if (jobs_while_waiting > 1) fail("a second background job ran ahead of a waiting command");
+    end
   end
 
   // the entry a rebuild must write, from the table and the counts in memory
@@ -1731,6 +1742,52 @@ module tb;
       tests_passed++;
     end
 
+    // parity reports that keep coming hold off neither commands nor index repairs;
+    // two words take turns, so discarding a repeat of the last word does not help
+    begin
+      automatic logic [86:0] h = h3(route_key(0, 24, {tops[0], 8'd3, 40'd0}));
+      automatic logic [86:0] h2 = h3(route_key(1, 40, {tops[3], 24'h00BEEF, 24'd0}));
+      automatic int rewrites = parity_rewrites, writes = fix_writes, done_cmds = 0;
+      automatic longint start = cycle, took;
+      automatic bit stuck = 1;
+      mem_lat_min = 100;
+      mem_lat_max = 100;
+      fork
+        begin
+          bf_upd_perr_valid <= 1;
+          while (stuck) begin
+            bf_upd_perr_bank <= (cycle % 2) ? h[4:0] : h2[4:0];
+            bf_upd_perr_word <= (cycle % 2) ? h[5+:BF_WORD_AW] : h2[5+:BF_WORD_AW];
+            @(posedge clk);
+          end
+          bf_upd_perr_valid <= 0;
+        end
+        begin
+          for (int i = 0; i < 8; i++) begin
+            route_cmd(i % 2 ? OP_DEL : OP_INS, 0, 28, {tops[2], 12'(i), 36'd0}, 20'h0AB00 + i, 0, 0, code);
+            done_cmds++;
+          end
+          // with no command waiting, index repairs still get their turns
+          break_entry(0, tops[2]);
+          break_entry(1, tops[0]);
+          while (fix_writes < writes + 2 && cycle - start < 100000) @(posedge clk);
+          stuck = 0;
+        end
+      join
+      fix_settle(20000, took);
+      $display("stuck parity report: %0d commands and %0d repairs in %0d cycles, %0d rewrites",
+               done_cmds, fix_writes - writes, cycle - start, parity_rewrites - rewrites);
+      if (done_cmds != 8) fail("commands starved by a stuck parity report");
+      if (fix_writes != writes + 2) fail("index repairs starved by a stuck parity report");
+      if (parity_rewrites == rewrites) fail("stuck word never rewritten");
+      if (jobs_while_waiting_max != 1) fail("no background job seen ahead of a waiting command");
+      check_fixed(0, tops[2], "repair beside a stuck parity report");
+      check_fixed(1, tops[0], "second repair beside a stuck parity report");
+      mem_lat_min = 1;
+      mem_lat_max = 30;
+      tests_passed++;
+    end
+
     // a command arriving during a repair waits for it, and takes turns with reports
     begin
       automatic longint took;
@@ -1796,6 +1853,15 @@ module tb;
       if (s_cmd_tready || m_sts_tvalid) fail("engine active after reset without initialisation");
       statuses = 0;
       init_table(1);
+      // the lost insert may have written its counts before the reset; they stay
+      begin
+        automatic logic [71:0] lost = route_key(0, 20, {tops[1], 4'h5, 44'h0});
+        automatic int la = lcnt_addr(lost), fb = fcnt_addr(lost) >> 5;
+        automatic logic [255:0] d = mem_read(la >> 5);
+        lcnt_model[la] = d[(la%32)*8+:32];
+        d = mem_read(fb);
+        for (int j = 0; j < 64; j++) cnt_model[fb][j] = d[4*j+:4];
+      end
       // the lost command never returns a status, the next ones do
       route_cmd(OP_INS, 0, 20, {tops[1], 4'h5, 44'h0}, 9, 0, 0, code);
       if (code != ST_OK) fail("insert after reset");
