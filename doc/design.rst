@@ -308,10 +308,11 @@ it rewrites a filter word with bad parity. Until then every lookup under the
 Detection and the report queue
    ``jl_idx`` reports every uncorrectable read of an entry by a lookup, and
    by a walk or mask update, as (family, /16) into a valid/ready queue of
-   four (``idx_upd_bad_*``). At most one report enters per cycle, the
-   lookup's first, then lane 0, then lane 1. A report equal to one already
-   queued is not queued again, so a stream of lookups to one bad /16 takes
-   one place. A report that finds the queue full, or loses to another in the
+   four (``idx_upd_bad_*``, in ``jl_idx_bad``). At most one report enters
+   per cycle: of the lookup's, lane 0's and lane 1's, in that order, the
+   first that is not already queued. A report equal to one already queued
+   is not queued again, so a stream of lookups to one bad /16 takes one
+   place. A report that finds the queue full, or loses to another in the
    same cycle, is dropped. It is not lost for good: the entry stays
    uncorrectable, and the next lookup or walk that reads it reports it
    again. An entry that is never read again affects no answer. The error
@@ -411,7 +412,7 @@ Bound from detection to repair
    the lookup's error record leaves ``jl_idx`` to the cycle of the RAM
    write, the repair takes at most
 
-   ``T = 3 + T_check + T_mask(n) + 17 * T_len + T_write``
+   ``T = 3 + T_check + T_mask(n) + 17 * T_len + 1 + T_write``
 
    .. list-table::
       :header-rows: 1
@@ -419,6 +420,9 @@ Bound from detection to repair
       * - term
         - bound (cycles)
         - what it covers
+      * - ``3``
+        - 
+        - report into the queue, job choice
       * - ``T_check``
         - ``8 + W``
         - op request, one lane read, decode, ``done``
@@ -426,22 +430,34 @@ Bound from detection to repair
         - ``2n + ceil(n/4) * (M + 1) + 3``
         - ``n`` reads, one address every two cycles, four outstanding
       * - ``T_len``
-        - ``6 + 2 * (B + 4)``
-        - key hash (4), two bucket reads, compare and decision
+        - ``18 + 2B``
+        - key hash (4), two bucket reads (``6 + B`` each), compare and
+          decision
+      * - ``1``
+        - 
+        - fence, already clear
       * - ``T_write``
         - ``10 + 2W``
         - op request, lane read, decode, queued write
 
-   ``M`` is the counter memory latency, from ``arvalid`` to the matching
-   ``rvalid`` with ``rready`` high. ``W`` is the wait for a cycle of the
-   entry's index RAM that no lookup uses, 0 without lookups to that RAM and
-   at most ``JL_HOLD_WAIT + WRITE_SHARE + 2`` under full lookup traffic to
-   it. ``B`` is the wait for a hash-table bank, at most ``JL_HOLD_WAIT``
-   (16). Without lookups, an IPv6 entry with M = 10 takes at most
-   ``3 + 8 + 37 + 17 * 14 + 10 = 296`` cycles, and an IPv4 entry at most
-   ``3 + 8 + 18 + 238 + 10 = 277``. Each report queued ahead adds one
-   repair, and a fence still open after a recent write adds its wait, at
-   most the 1,024-cycle lookup bound.
+   ``M`` is the counter memory latency, from the cycle of the read address
+   handshake to the cycle of its data handshake. ``W`` is the wait for a
+   cycle of the entry's index RAM that no lookup uses, 0 without lookups to
+   that RAM and at most ``JL_HOLD_WAIT + WRITE_SHARE + 3`` under full lookup
+   traffic to it. ``B`` is the wait for a hash-table bank, at most
+   ``JL_HOLD_WAIT`` (16). Without lookups and with M = 10, an IPv4 entry is
+   rewritten within ``3 + 8 + 18 + 17 * 18 + 1 + 10 = 346`` cycles and an
+   IPv6 entry within 365. Each report queued ahead adds one repair, a
+   waiting command or parity rewrite adds its own time, and a fence still
+   open after a recent write adds its wait, at most the 1,024-cycle lookup
+   bound.
+
+   A simulation of the whole block with a counter memory of M = 102, whose
+   run is not part of the test suite, gave these times for entries without
+   any short route, so that the search went down to /0: 432 cycles for IPv4
+   (bound 437) and 534 for IPv6 (bound 549). The search took exactly 18
+   cycles per length and the IPv4 mask reads 108. The top-level repair test
+   is to check the bound in the test suite.
 
 Latency and timing as built
 ---------------------------
@@ -466,6 +482,19 @@ lane's age pick.
      - 5
    * - result into the head slot, response register
      - 2
+
+Each index RAM is 48 macros (16 rows of 2,048 words, 3 columns) for IPv6
+and 32 for IPv4, and its enable, write enable and address would reach every
+macro of the RAM. ``jl_idx`` therefore gives every RAM request a cycle
+ahead, and the wrapper (``jl_ram_sp`` with ``IN_REG`` set) registers it
+with one copy of enable, write enable and address per macro row, so each
+flop drives the pins of one row and no gate sits in front of them. The
+walk lanes already planned their requests a cycle ahead, so for them
+nothing changes. A lookup now reads its RAM in the cycle after jl_req's
+request, and to keep ``JL_IDX_RD_LAT`` at 3 the read word is selected and
+corrected in the cycle it leaves the macros (218 ps clock to output), where
+it used to be registered first. The write data is registered once per RAM
+and drives one macro per row and bit, 16 loads at most.
 
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro

@@ -621,21 +621,21 @@ and their check bits are described under Hashing and table formats.
 Repair time
 ~~~~~~~~~~~
 
-With no command arriving, no other repair waiting, no error during the
-repair, and no command or repair write in the 1,024 cycles before, an entry
-is rewritten at most ``T`` cycles after the first error response for it
-leaves the block:
+With no command arriving, no other repair or parity rewrite waiting, no
+error during the repair, and no command or repair write in the 1,024 cycles
+before, an entry is rewritten at most ``T`` cycles after the first error
+response for it leaves the block:
 
-``T = 3 + (8 + W) + (2n + ceil(n/4) * (M + 1) + 3) + 17 * (6 + 2 * (B + 4)) + (10 + 2W)``
+``T = 3 + (8 + W) + (2n + ceil(n/4) * (M + 1) + 3) + 17 * (18 + 2B) + 1 + (10 + 2W)``
 
 ``n`` is 2 for IPv4 and 6 for IPv6. ``M`` is the counter memory latency in
-cycles from ``arvalid`` to the matching ``rvalid`` with ``rready`` high.
-``W`` is the wait for an index RAM cycle that no lookup uses, 0 without
-lookups of the entry's family and /16 parity and at most
-``18 + WRITE_SHARE`` under full lookup traffic to it. ``B`` is the wait for
-a hash-table bank, at most 16. Without lookups and with M = 10, an IPv6
-entry is rewritten within 296 cycles and an IPv4 entry within 277. A report
-queued ahead adds the time of its repair.
+cycles, from the cycle of a read address handshake to the cycle of its data
+handshake. ``W`` is the wait for an index RAM cycle that no lookup uses, 0
+without lookups of the entry's family and /16 parity and at most
+``19 + WRITE_SHARE`` under full lookup traffic to it. ``B`` is the wait for
+a hash-table bank, at most 16. Without lookups and with M = 10, an IPv4
+entry is rewritten within 346 cycles and an IPv6 entry within 365. A repair
+or parity rewrite that runs first adds its own time.
 
 Initialisation, enables and reset
 ---------------------------------

@@ -36,7 +36,13 @@ module jl_idx_chk (
     input logic       lane0_push,
     input logic       lane1_push,
     input logic       lane0_write,
-    input logic       lane1_write
+    input logic       lane1_write,
+
+    input logic        idx_upd_bad_valid,
+    input logic        upd_idx_bad_ready,
+    input logic        idx_upd_bad_family,
+    input logic [15:0] idx_upd_bad_top16,
+    input logic        bad_flush
 );
 
   localparam int RD_LAT = 3;
@@ -107,6 +113,15 @@ module jl_idx_chk (
       }
   ));
 
+  // reports for repair wait for the engine, unless INIT empties the queue
+  a_bad_held :
+  assert property (idx_upd_bad_valid && !upd_idx_bad_ready && !bad_flush |=>
+      idx_upd_bad_valid && $stable({idx_upd_bad_family, idx_upd_bad_top16}));
+  a_bad_flushed :
+  assert property (bad_flush |=> !idx_upd_bad_valid);
+  c_bad_report :
+  cover property (idx_upd_bad_valid && upd_idx_bad_ready);
+
   // error records
   a_drop_with_record :
   assert property (idx_err_drop |-> idx_err_valid);
@@ -153,5 +168,10 @@ bind jl_idx jl_idx_chk u_chk (
     .lane0_push       (u_lane0.lane_push),
     .lane1_push       (u_lane1.lane_push),
     .lane0_write      (u_lane0.lane_write),
-    .lane1_write      (u_lane1.lane_write)
+    .lane1_write      (u_lane1.lane_write),
+    .idx_upd_bad_valid (idx_upd_bad_valid),
+    .upd_idx_bad_ready (upd_idx_bad_ready),
+    .idx_upd_bad_family(idx_upd_bad_family),
+    .idx_upd_bad_top16 (idx_upd_bad_top16),
+    .bad_flush         (idx_init_begin)
 );
