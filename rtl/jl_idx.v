@@ -224,11 +224,11 @@ module jl_idx #(
   wire lane0_want_d;
   wire lane0_we_d;
   wire [AW-1:0] lane0_addr_d;
-  wire [V6_WORD_W-1:0] lane0_wdata_d;
+  wire [V6_WORD_W-1:0] lane0_wdata;
   wire lane1_want_d;
   wire lane1_we_d;
   wire [AW-1:0] lane1_addr_d;
-  wire [V6_WORD_W-1:0] lane1_wdata_d;
+  wire [V6_WORD_W-1:0] lane1_wdata;
   wire [V6_WORD_W-1:0] lane0_rdata = idx_walk_family_q ? idx_v6_0_rdata :
       {{(V6_WORD_W - V4_WORD_W) {1'b0}}, idx_v4_0_rdata};
   wire [V6_WORD_W-1:0] lane1_rdata = idx_walk_family_q ? idx_v6_1_rdata :
@@ -266,7 +266,7 @@ module jl_idx #(
       .ram_want_d       (lane0_want_d),
       .ram_we_d         (lane0_we_d),
       .ram_addr_d       (lane0_addr_d),
-      .ram_wdata_d      (lane0_wdata_d),
+      .ram_wdata        (lane0_wdata),
       .ram_rdata        (lane0_rdata),
       .busy             (lane0_busy),
       .hold_req         (lane0_hold),
@@ -298,7 +298,7 @@ module jl_idx #(
       .ram_want_d       (lane1_want_d),
       .ram_we_d         (lane1_we_d),
       .ram_addr_d       (lane1_addr_d),
-      .ram_wdata_d      (lane1_wdata_d),
+      .ram_wdata        (lane1_wdata),
       .ram_rdata        (lane1_rdata),
       .busy             (lane1_busy),
       .hold_req         (lane1_hold),
@@ -312,7 +312,8 @@ module jl_idx #(
 
   // RAM requests for the next cycle, the lookup first, then init or the
   // lane of that parity. The wrappers register them, one copy per macro row,
-  // so no logic sits between a flop and the macro pins.
+  // so no logic sits between a flop and the enable and address pins. Write
+  // data is given in the cycle of the write.
   wire idx_walk_v4_0_en_d = !idx_walk_family_d && lane0_want_d;
   wire idx_walk_v4_1_en_d = !idx_walk_family_d && lane1_want_d;
   wire idx_walk_v6_0_en_d = idx_walk_family_d && lane0_want_d;
@@ -336,8 +337,8 @@ module jl_idx #(
   wire [AW-1:0] idx_v4_1_addr = idx_hit_v4_1 ? idx_rd_addr : idx_port1_addr_d;
   wire [AW-1:0] idx_v6_0_addr = idx_hit_v6_0 ? idx_rd_addr : idx_port0_addr_d;
   wire [AW-1:0] idx_v6_1_addr = idx_hit_v6_1 ? idx_rd_addr : idx_port1_addr_d;
-  wire [V6_WORD_W-1:0] idx_lane0_port_wdata = idx_init_d ? {V6_WORD_W{1'b0}} : lane0_wdata_d;
-  wire [V6_WORD_W-1:0] idx_lane1_port_wdata = idx_init_d ? {V6_WORD_W{1'b0}} : lane1_wdata_d;
+  wire [V6_WORD_W-1:0] idx_lane0_port_wdata = idx_init_q ? {V6_WORD_W{1'b0}} : lane0_wdata;
+  wire [V6_WORD_W-1:0] idx_lane1_port_wdata = idx_init_q ? {V6_WORD_W{1'b0}} : lane1_wdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

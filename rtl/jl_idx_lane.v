@@ -2,8 +2,8 @@
 // entries from one RAM, corrects and modifies each one, and queues the
 // entries that change for writing. Writes go ahead of reads, and at most four
 // entries are between their read and their retirement, so the queue of four
-// never overflows. The RAM request, write data included, is given a cycle
-// ahead, because the RAM wrapper registers it.
+// never overflows. The RAM request is given a cycle ahead, because the RAM
+// wrapper registers it, and the write data in the cycle of the write.
 module jl_idx_lane #(
     parameter AW = 15,
     parameter PARITY = 0
@@ -29,7 +29,7 @@ module jl_idx_lane #(
     output wire          ram_want_d,
     output wire          ram_we_d,
     output wire [AW-1:0] ram_addr_d,
-    output wire [  81:0] ram_wdata_d,
+    output wire [  81:0] ram_wdata,
     input  wire [  81:0] ram_rdata,
 
     output wire        busy,
@@ -74,6 +74,8 @@ module jl_idx_lane #(
   wire lane_want_write = (lane_queue_count_q != {CNT_W{1'b0}});
   wire lane_want_read = (lane_rd_left_q != 16'd0) && (lane_inflight_q != INFLIGHT_MAX);
   wire lane_want = lane_want_write || lane_want_read;
+
+  assign ram_wdata = lane_queue_word_q[lane_queue_head_q];
   wire lane_write = ram_free && lane_want_write;
   wire lane_read = ram_free && !lane_want_write && lane_want_read;
 
@@ -157,8 +159,18 @@ module jl_idx_lane #(
   wire lane_old_valid = lane_old_p3[JL_IE_VALID_BIT];
   wire [JL_SLEN_W-1:0] lane_old_len = lane_old_p3[JL_IE_LEN_LSB+:JL_SLEN_W];
   wire [JL_NLONG-1:0] lane_old_mask = lane_old_p3[JL_IE_MASK_LSB+:JL_NLONG];
-  wire [JL_NLONG-1:0] lane_mask_bit = {{(JL_NLONG - 1) {1'b0}}, 1'b1} << op_mask_idx;
-  wire lane_mask_idx_ok = op_family ? (op_mask_idx < JL_NLONG) : (op_mask_idx < JL_NLONG_V4);
+  // The op fields hold still from the request to done, and the first entry
+  // reaches p3 several cycles after the request, so the op code and the mask
+  // bit are taken from registers, out of the path to the next RAM request.
+  reg [JL_NLONG-1:0] lane_mask_bit;
+  reg lane_mask_idx_ok;
+  reg [JL_IOP_W-1:0] lane_op_code;
+
+  always @(posedge clk) begin
+    lane_op_code     <= op_code;
+    lane_mask_bit    <= {{(JL_NLONG - 1) {1'b0}}, 1'b1} << op_mask_idx;
+    lane_mask_idx_ok <= op_family ? (op_mask_idx < JL_NLONG) : (op_mask_idx < JL_NLONG_V4);
+  end
   wire lane_mask_on = |(lane_old_mask & lane_mask_bit);
   wire lane_len_match = lane_old_valid && (lane_old_len == op_len);
 
@@ -168,7 +180,7 @@ module jl_idx_lane #(
   always @(*) begin
     lane_change = 1'b0;
     lane_new    = lane_old_p3;
-    case (op_code)
+    case (lane_op_code)
       JL_IOP_SHORT_INS: begin
         lane_change = !lane_old_valid || (lane_old_len < op_len);
         lane_new[JL_IE_VALID_BIT] = 1'b1;
@@ -233,7 +245,7 @@ module jl_idx_lane #(
       {{(WORD_W - V4_WORD_W) {1'b0}}, lane_v4_check, lane_new[0+:JL_IE_V4_DATA_W]};
 
   // queue and counters
-  wire lane_write_p3 = lane_change && (!lane_uncorrectable_p3 || (op_code == JL_IOP_WRITE));
+  wire lane_write_p3 = lane_change && (!lane_uncorrectable_p3 || (lane_op_code == JL_IOP_WRITE));
   wire lane_push = lane_valid_p3 && lane_write_p3;
   wire lane_skip = lane_valid_p3 && !lane_write_p3;
 
@@ -270,13 +282,12 @@ module jl_idx_lane #(
   // A push into the slot that becomes the head is forwarded to the address.
   wire lane_want_write_d = (lane_queue_count_d != {CNT_W{1'b0}});
   wire lane_want_read_d = (lane_rd_left_d != 16'd0) && (lane_inflight_d != INFLIGHT_MAX);
-  wire lane_head_fwd = lane_push && (lane_queue_tail_q == lane_queue_head_d);
-  wire [AW-1:0] lane_head_addr_d = lane_head_fwd ? lane_addr_p3 : lane_queue_addr_q[lane_queue_head_d];
+  wire [AW-1:0] lane_head_addr_d = (lane_push && (lane_queue_tail_q == lane_queue_head_d)) ?
+      lane_addr_p3 : lane_queue_addr_q[lane_queue_head_d];
 
   assign ram_want_d = lane_want_write_d || lane_want_read_d;
   assign ram_we_d   = lane_want_write_d;
   assign ram_addr_d = lane_want_write_d ? lane_head_addr_d : lane_rd_addr_d;
-  assign ram_wdata_d = lane_head_fwd ? lane_word : lane_queue_word_q[lane_queue_head_d];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

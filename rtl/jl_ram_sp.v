@@ -1,9 +1,10 @@
 // Single-port RAM wrapper, one read or one write per cycle, read data the
 // next cycle. With JL_RAM_MACROS defined, arrays over 4,096 bits are tiled
 // from the PDK's fakeram7 macros; otherwise the array below is the model.
-// With IN_REG set the request is registered inside the wrapper and performed
-// the next cycle, so the macro pins are driven straight from flops (one copy
-// per macro row when tiled).
+// With IN_REG set, enable, write enable and address are registered inside the
+// wrapper and the access is performed the next cycle, so those macro pins are
+// driven straight from flops (one copy per macro row when tiled). The write
+// data still comes in the cycle of the write.
 module jl_ram_sp #(
     parameter DEPTH = 1024,
     parameter WIDTH = 32,
@@ -37,20 +38,18 @@ module jl_ram_sp #(
         reg en_q;
         reg we_q;
         reg [AW-1:0] addr_q;
-        reg [WIDTH-1:0] wdata_q;
 
         // the enable is control state; the rest only matters under it
         always @(posedge clk) begin
           en_q    <= en;
           we_q    <= we;
           addr_q  <= addr;
-          wdata_q <= wdata;
         end
 
         assign ram_en    = en_q;
         assign ram_we    = we_q;
         assign ram_addr  = addr_q;
-        assign ram_wdata = wdata_q;
+        assign ram_wdata = wdata;
       end else begin : g_direct
         assign ram_en    = en;
         assign ram_we    = we;

@@ -1,7 +1,7 @@
 // Tiling of one single-port array over fakeram7_2048x39 macros (depth of
 // 2,048 or more) or fakeram7_256x32 macros (smaller depths). With IN_REG set
-// the request is registered here, one copy of enable, write enable and
-// address per macro row, so each flop drives the pins of one row only.
+// enable, write enable and address come a cycle ahead and are registered here,
+// one copy per macro row, so none of them drives more than one row of pins.
 module jl_ram_tiles #(
     parameter DEPTH = 2048,
     parameter WIDTH = 39,
@@ -26,7 +26,6 @@ module jl_ram_tiles #(
 
   wire [     PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
   wire [    ROW_AW-1:0] row_sel;
-  reg  [    ROW_AW-1:0] row_sel_q;
   wire [PAD_W*ROWS-1:0] row_rdata;
 
   generate
@@ -41,27 +40,41 @@ module jl_ram_tiles #(
   genvar col;
   generate
     if (IN_REG != 0) begin : g_in_reg
-      // Row enables are not reset. The reset synchronizer holds the reset
-      // for two clock edges, which load them with the idle request.
+      // Each row keeps its own write enable and address, loaded only when the
+      // request is for that row. The copies are therefore not equal and
+      // synthesis keeps them apart, and the pins of idle rows stay still. The
+      // write data reaches one macro per row and bit and comes in the cycle
+      // of the write. Row enables are not reset: the reset synchronizer holds
+      // the reset for two clock edges, which load them with the idle request.
       reg [ROWS-1:0] row_ce_q;
       reg [ROWS-1:0] row_we_q;
       reg [TILE_AW-1:0] row_addr_q[0:ROWS-1];
-      reg [PAD_W-1:0] wdata_q;
-      reg [ROW_AW-1:0] rd_sel_q;
+      reg [ROWS-1:0] row_rd_q;
+      reg [PAD_W-1:0] rd_data;
       integer r;
 
       always @(posedge clk) begin
         for (r = 0; r < ROWS; r = r + 1) begin
-          row_ce_q[r]   <= en && (row_sel == r[ROW_AW-1:0]);
-          row_we_q[r]   <= we;
-          row_addr_q[r] <= addr[TILE_AW-1:0];
+          row_ce_q[r] <= en && (row_sel == r[ROW_AW-1:0]);
+          if (en && (row_sel == r[ROW_AW-1:0])) begin
+            row_we_q[r]   <= we;
+            row_addr_q[r] <= addr[TILE_AW-1:0];
+          end
         end
-        wdata_q <= wdata_pad;
-        if (en && !we) begin
-          rd_sel_q <= row_sel;
+        // one-hot row of the last read, for an AND-OR output select
+        if ((row_ce_q & ~row_we_q) != {ROWS{1'b0}}) begin
+          row_rd_q <= row_ce_q & ~row_we_q;
         end
-        row_sel_q <= rd_sel_q;
       end
+
+      always @(*) begin
+        rd_data = {PAD_W{1'b0}};
+        for (r = 0; r < ROWS; r = r + 1) begin
+          rd_data = rd_data | ({PAD_W{row_rd_q[r]}} & row_rdata[r*PAD_W+:PAD_W]);
+        end
+      end
+
+      assign rdata = rd_data[WIDTH-1:0];
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (col = 0; col < COLS; col = col + 1) begin : g_col
@@ -71,7 +84,7 @@ module jl_ram_tiles #(
                 .ce_in  (row_ce_q[row]),
                 .we_in  (row_we_q[row]),
                 .addr_in(row_addr_q[row]),
-                .wd_in  (wdata_q[col*TILE_W+:TILE_W]),
+                .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
                 .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
             );
           end else begin : g_small
@@ -80,7 +93,7 @@ module jl_ram_tiles #(
                 .ce_in  (row_ce_q[row]),
                 .we_in  (row_we_q[row]),
                 .addr_in(row_addr_q[row]),
-                .wd_in  (wdata_q[col*TILE_W+:TILE_W]),
+                .wd_in  (wdata_pad[col*TILE_W+:TILE_W]),
                 .rd_out (row_rdata[row*PAD_W+col*TILE_W+:TILE_W])
             );
           end
@@ -88,6 +101,7 @@ module jl_ram_tiles #(
       end
     end else begin : g_direct
       wire [TILE_AW-1:0] tile_addr = addr[TILE_AW-1:0];
+      reg [ROW_AW-1:0] row_sel_q;
 
       // output row select follows the read by one cycle
       always @(posedge clk) begin
@@ -95,6 +109,8 @@ module jl_ram_tiles #(
           row_sel_q <= row_sel;
         end
       end
+
+      assign rdata = row_rdata[row_sel_q*PAD_W+:WIDTH];
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire row_ce = en && (row_sel == row);
@@ -122,7 +138,5 @@ module jl_ram_tiles #(
       end
     end
   endgenerate
-
-  assign rdata = row_rdata[row_sel_q*PAD_W+:WIDTH];
 
 endmodule
