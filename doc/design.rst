@@ -485,16 +485,32 @@ lane's age pick.
 
 Each index RAM is 48 macros (16 rows of 2,048 words, 3 columns) for IPv6
 and 32 for IPv4, and its enable, write enable and address would reach every
-macro of the RAM. ``jl_idx`` therefore gives every RAM request a cycle
-ahead, and the wrapper (``jl_ram_sp`` with ``IN_REG`` set) registers it
-with one copy of enable, write enable and address per macro row, so each
-flop drives the pins of one row and no gate sits in front of them. The
-walk lanes already planned their requests a cycle ahead, so for them
-nothing changes. A lookup now reads its RAM in the cycle after jl_req's
-request, and to keep ``JL_IDX_RD_LAT`` at 3 the read word is selected and
-corrected in the cycle it leaves the macros (218 ps clock to output), where
-it used to be registered first. The write data is registered once per RAM
-and drives one macro per row and bit, 16 loads at most.
+macro of the RAM. ``jl_idx`` therefore gives enable, write enable and
+address a cycle ahead, and the wrapper (``jl_ram_sp`` with ``IN_REG`` set)
+registers them with one copy per macro row. A row's copies load only when
+the request is for that row, so they differ from row to row, synthesis
+keeps them apart, and the pins of idle rows stay still. The walk lanes
+already planned their requests a cycle ahead, so for them only the op code
+and the decoded mask bit moved into registers. A lookup now reads its RAM
+in the cycle after ``jl_req``'s request, and to keep ``JL_IDX_RD_LAT`` at 3
+the read word is selected and corrected in the cycle it leaves the macros
+(218 ps clock to output), where it used to be registered first. The row of
+the read word is selected by AND-OR with one-hot row flags, which load far
+fewer gates each than a binary select. The write data still comes in the
+cycle of the write, from the lane's queue, and drives one macro per row and
+bit.
+
+Synthesis of ``jl_idx`` alone at full size, with the port inputs delayed by
+150 ps as a stand-in for the flops of the sending units, gives a worst
+slack on ideal clocks of -873 ps before this change (lookup select through
+one gate to 49 macro pins) and -101 ps after it (lane write data to 32
+macro pins, an unbuffered net). No enable, write enable or address pin is
+among the ten worst paths. The synthesis tool's own estimate with buffering
+meets the clock in both cases (by 10 ps before, 6 ps after). These runs were
+made with the project's synthesis script outside ``make synth``, because a
+full-size run of the whole block needed more memory than was available.
+The table below is from the last full run, made before the change, and a
+layout has not confirmed either.
 
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro
@@ -509,7 +525,8 @@ with buffering meets the clock. A layout has not confirmed this.
      - path
    * - ``jl_idx``
      - -1,365
-     - lookup select to the write enable of 48 macros
+     - lookup select to the write enable of 48 macros (before the
+       registered RAM requests above)
    * - ``jl_bf``
      - -159
      - engine write data to the 32 filter banks
