@@ -24,13 +24,14 @@ Units
    * - ``jl_req``
      - intake, reorder-slot allocation against 128 credits, probe-work
        credits, index address, filter hashes for every candidate length,
-       held intake cycles for the engine
+       the same-lookup compare, held intake cycles for the engine
    * - ``jl_idx``
      - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
        correction, and the engine's walk port
    * - ``jl_bf``
-     - query expansion, 32 filter banks with per-bank queues, reassembly of
-       each lookup's positive lengths in order
+     - packing of the queried lengths into eight slots, query issue, 32
+       filter banks with coalescing queues, reassembly of each lookup's
+       positive lengths in order, parity reports
    * - ``jl_prb``
      - lookup context by reorder slot, two probe lanes, 8 hash-table banks of
        four way RAMs, entry correction and compare, and the engine's bucket
@@ -66,18 +67,19 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` turns each lookup into one query per set mask bit. Each query's
-rank among the same-bank queries of its lookup is computed in the buffer
-stages, so the expander, which works on the two oldest lookups, only adds
-small ranks. Every bank queue takes up to two queries a cycle. Each bank
-reads one word a cycle, and the read answers every query waiting in that
-bank's queue for the same word, so a stream of identical lookups whose
-lengths share a bank still runs at one lookup a cycle. A query is positive
-when all six of its bits are set or the word's parity is bad. The
-reassembly window holds at least 16 lookups in arrival order with a pending
-and a positive bit per length, and releases the oldest one per cycle once
-its last query has returned. A lookup with no positive length, or with an
-uncorrectable index entry, goes straight to ``jl_rob``.
+``jl_bf`` packs the hashes of the lookup's eight longest present lengths
+into eight slots as it arrives, so the input buffer holds 53 bits a query
+instead of 48 hashes. Present lengths beyond the eighth are not queried and
+count as positive. A lookup identical to the one before it issues no query
+and takes that lookup's positive lengths. The issue stage sends each slot
+to its bank, up to two a bank per cycle. Each bank reads one word a cycle,
+the read answers every query waiting in the bank for that word, and the
+bank hands the answers to reassembly at two a cycle. A query is positive
+when all six of its bits are set or the word's parity is bad. Reassembly
+holds 16 lookups in arrival order and releases the oldest one per cycle
+once none of its slots is pending. A lookup with no positive length, or
+with an uncorrectable index entry, goes straight to ``jl_rob``. The section
+"Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. Each cycle a
@@ -128,14 +130,15 @@ jl_req to jl_idx
    cycles, which leaves a cycle with ``req_idx_rd_valid`` low.
 
 jl_req to jl_bf
-   ``req_bf_valid``, ``_slot``, ``_family``, ``_prefix`` (key form) and
+   ``req_bf_valid``, ``_slot``, ``_family``, ``_prefix`` (key form),
    ``_hash`` (48 x 53 bits, length ``17 + i`` at ``[i*53 +: 53]``; for IPv4
-   only ``i < 16`` are meaningful) arrive in the same cycle as
-   ``idx_bf_valid`` and the index result: ``_short_valid``, ``_short_len``,
-   ``_short_nh``, ``_mask`` (48 bits, upper 32 zero for IPv4) and
-   ``_uncorrectable``. ``bf_req_buf_free`` pulses when ``jl_bf`` takes a
-   lookup out of its input buffer; ``jl_req`` admits a lookup only when it
-   holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+   only ``i < 16`` are meaningful) and ``_same`` (48 bits, see "Identical
+   lookups") arrive in the same cycle as ``idx_bf_valid`` and the index
+   result: ``_short_valid``, ``_short_len``, ``_short_nh``, ``_mask`` (48
+   bits, upper 32 zero for IPv4) and ``_uncorrectable``.
+   ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
+   the input buffer or straight from the input. ``jl_req`` admits a lookup
+   only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
@@ -186,9 +189,9 @@ jl_upd to jl_bf
    and its parity, in a cycle the bank does not read, or ahead of the queue
    after 16 cycles of waiting. ``upd_bf_init_req`` writes every word of
    every bank to 0. ``bf_upd_perr_*`` is a valid/ready queue of words that
-   read with bad parity; ``jl_bf`` drops a report when its queue of 4 is
-   full, and the engine rewrites each reported word from its counter beat
-   between commands.
+   read with bad parity, and the engine rewrites each reported word from
+   its counter beat between commands. A word whose report cannot be queued
+   is reported again the next time a lookup reads it (see "Parity").
 
 jl_upd to jl_prb
    ``upd_prb_req`` with ``_write`` clear reads bucket ``_bucket`` of bank
@@ -218,6 +221,277 @@ Error records and statistics
    in 31:0, as in interface.rst) carries at most one record per unit per
    cycle; ``*_err_drop`` pulses for a further error in the same cycle.
    ``*_stat_*`` are per-cycle event counts that ``jl_csr`` accumulates.
+
+Filter stage
+------------
+
+The filter stage (``jl_bf``) takes one lookup a cycle from the front end
+and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
+or to ``jl_rob`` when it has none. It is built from six parts, one module
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - module
+     - contents
+   * - pack
+     - ``jl_bf_pack``
+     - slot selection, the identical-lookup check, probe-work return at the
+       mask
+   * - input buffer
+     - ``jl_bf_buf``
+     - 8 packed lookups, in order
+   * - issue
+     - ``jl_bf_issue``
+     - the window (one lookup), bank grants, 64 staging ports, bank room
+   * - bank (x32)
+     - ``jl_bf_bank``
+     - 8-entry queue, read pick and coalescing, held word, two testers, two
+       answer ports, the RAM
+   * - reassembly
+     - ``jl_bf_reasm``
+     - 16 lookups with slot state, release, probe-work return at release
+   * - top
+     - ``jl_bf``
+     - engine writes and initialisation, parity log and repair reports,
+       statistics, buffer credits
+
+Packing
+~~~~~~~
+
+A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
+``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
+bits that belong to the family (the low 16 for IPv4), none when the entry
+is uncorrectable. ``jl_bf_pack`` counts, for every queried length, the
+queried lengths above it, and puts the hash (53 bits: bank, word, six bit
+positions) of the longest queried length into slot 0, the next into slot 1,
+and so on up to slot 7. A slot is the hash alone, because reassembly
+recovers the slot's length from the mask with the same count. Queried
+lengths past the eighth get no query and are positive. Probing runs longest
+first and stops at a clean match, so these extra positives only cost a probe
+when the lookup's answer is shorter than them. With the route mix of the
+performance tests (IPv4 lengths 17 to 24, thirteen IPv6 lengths above /16)
+a /16 rarely holds more than eight lengths.
+
+The count is split into six groups of eight lengths: a count within the
+group and a sum of the group totals above, saturating at 8. With the 48-way
+select of each slot it is the longest path of the stage, about the depth
+of a 32-bit add, and it starts from registers in ``jl_idx`` and ``jl_req``.
+
+The packed record is the context (slot, family, prefix, short match,
+uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
+(8 x 53), eight slot-valid bits and the follower bit, 580 bits in all. It
+goes straight into the window when the window takes a lookup in that cycle
+and the buffer is empty, and into the buffer otherwise. ``jl_bf_pack`` also
+returns ``reserved - popcount(mask)`` probe-work credits one cycle later.
+
+Identical lookups
+~~~~~~~~~~~~~~~~~
+
+Back-to-back lookups of one flow are common, and a stream of one address
+whose /16 has three lengths in one bank would need three reads of that bank
+per lookup. A lookup therefore borrows the filter answers of the lookup
+that arrived just before it (the leader) when all of the following hold:
+
+* both have the same family and the same non-empty queried-length mask,
+* their prefixes agree on the top L bits, where L is the longest queried
+  length,
+* no engine write request was up in any cycle from the leader's acceptance
+  to the follower's acceptance, both included.
+
+``jl_req`` computes ``req_bf_same``: bit ``i`` is set when the family
+matches the previous accepted lookup, the prefixes agree on their top
+``17 + i`` bits, and the previous acceptance and this one lie in a quiet
+interval. The quiet flag is a register set at each acceptance and cleared
+in any cycle in which ``upd_idx_op_req``, ``upd_bf_wr_req``,
+``upd_bf_init_req``, ``upd_prb_req`` with ``upd_prb_write`` set, or
+``upd_prb_init_req`` is high. ``jl_bf_pack`` keeps the previous lookup's
+queried mask and marks the lookup a follower when the masks are equal and
+non-zero and ``same`` covers every queried length. A follower issues no
+query, has no pending slot, and when it reaches the head of reassembly it
+is released with the positive set of the lookup released just before it,
+which is its leader. Followers chain: in a stream of identical lookups only
+the first issues queries.
+
+Why this cannot produce a third answer. A request level is high from
+before the unit's RAM write until after its ``done``, so a cycle without
+any of the five levels high has no on-chip engine write. For a chain
+leader, followers 1 to n, no such write happened between the leader's
+acceptance and the last follower's acceptance. Every filter read of the
+leader happens after the leader's acceptance. A read before the follower's
+acceptance therefore returned what a read at the follower's acceptance
+would have returned, and a read after it falls inside the follower's own
+lifetime, which ends after the leader's. So the follower's answer is built
+from the index entry, filter words and hash buckets as they stood at
+times within its own lifetime, as for any other lookup. The fence bounds
+that lifetime to at most one command's writes, and the write orders keep
+every valid hash entry covered by its mask bit and filter bits at every
+instant, so each partial view gives the answer before or after that
+command. The rule is conservative: an index walk or a bucket write keeps
+the next lookup of a stream from borrowing even when it touches another
+/16 or bucket, and the stream then issues queries for one lookup.
+
+Issue
+~~~~~
+
+The window holds one lookup with its slots and a pending bit per slot. A
+slot's rank is the number of pending slots below it that go to the same
+bank. In each cycle slot ``j`` issues when its rank is 0 and its bank has
+room for one, or its rank is 1 and its bank has room for two. Port ``p`` of
+bank ``b`` is driven by the slot of bank ``b`` and rank ``p``, an AND-OR
+over eight slots, and the port is registered (staging, 2 x 32 ports of
+``BF_WORD_AW + 36 + 7`` bits: word, bit positions, reassembly entry and
+slot). When the last pending slot issues, the window takes the next
+lookup in the same cycle, from the buffer head or the input, and allocates
+its reassembly entry, so a lookup whose slots use at most two ports of any
+bank passes in one cycle. A lookup with three or more slots in one bank
+stays a second cycle, and a full bank or a full reassembly holds the
+window. The buffer then fills, and ``jl_req`` stops when its eight credits
+are gone.
+
+The issue stage keeps a room count per bank (0 to 8), less the queries
+issued and plus the entries the bank freed, which reach it one cycle late.
+
+Bank
+~~~~
+
+Each bank holds up to 8 queries, each in a state: waiting or read. In a
+cycle in which the bank may read, the oldest waiting query (an incoming
+one when none waits) gives the word, and every waiting or incoming query
+for that word becomes read. The RAM is addressed straight from this pick,
+so a query that finds its bank idle is read in the cycle it arrives. The
+read word (65 bits with parity) is tested in the next cycle and also kept
+in the bank's held-word register. Each cycle the bank answers the two
+lowest-numbered read queries, by selecting the six bits of the word (RAM
+output in the first cycle of a group, held word after) and ANDing them; a
+bad parity makes the answer positive. An answer is (valid, positive,
+reassembly entry, slot), registered at the bank, and its entry is freed.
+The bank may read when at most two read queries remain to be answered, so
+a new word reaches the testers only after the previous group is done. A
+group of g queries therefore takes ``ceil(g/2)`` cycles, and a bank keeps
+answering two queries a cycle, the rate at which it takes them in.
+
+An engine write takes the RAM in a cycle in which the bank does not read,
+or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
+writes every word of every bank and blocks reads while it runs. A write
+never changes a group that has been read, because its answers come from
+the held word.
+
+Reassembly
+~~~~~~~~~~
+
+Reassembly is a ring of 16 entries in arrival order. An entry holds the
+context, the queried-length mask, the follower bit and a pending and a
+positive bit per slot. The 64 answer ports set and clear these bits through
+a decode of their 7-bit tag. The head is released when it has no pending
+slot, counting this cycle's answers, so a lookup leaves in the cycle its
+last answer arrives. Its positive lengths are the queried lengths ranked
+past 7 and those of the slots that answered positive (the rank is recomputed
+from the head's mask), or for a follower the positive set of the lookup
+released before. The release registers drive ``bf_prb_*`` or ``bf_rob_*``.
+A later pipeline stage returns ``popcount(mask) - popcount(positive)``
+probe-work credits and counts the positives.
+
+Parity
+~~~~~~
+
+Each read with bad parity is one error. The top level logs the one from the
+lowest-numbered bank on ``bf_err_valid`` and counts the others of the same
+cycle on ``bf_err_drops`` (6 bits), which ``jl_csr`` adds into the
+statistic at 0x18C.
+
+For repair, each bank has one pending report (word address). A bad read
+fills it when it is empty, and a round-robin pick moves one pending report
+a cycle into the 4-entry queue to ``jl_upd``. A bad read that finds its
+bank's report taken by another word is not queued. The word is still bad,
+and every read of it answers positive and is reported again, so it is
+queued at a later read. The queue itself never drops. A word can be queued
+twice, and the engine then rewrites it twice from the same counters.
+
+Latency
+~~~~~~~
+
+An unloaded lookup with one query takes 5 cycles, from ``idx_bf_valid`` to
+``bf_prb_valid``. A lookup with no query reaches ``bf_rob_valid`` in 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - pack, into the window (register)
+   * - t+1
+     - grant and select, staging register
+   * - t+2
+     - bank pick, RAM read
+   * - t+3
+     - test, answer register
+   * - t+4
+     - reassembly update and release, output register
+   * - t+5
+     - ``bf_prb_valid``
+
+Full queues
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - when full
+   * - input buffer (8)
+     - never overflows: ``jl_req`` admits a lookup only with a credit
+   * - window (1)
+     - the next lookup waits in the buffer
+   * - bank queue (8)
+     - the slot waits in the window
+   * - answers (2 a bank)
+     - the bank does not read until at most two answers remain
+   * - reassembly (16)
+     - the window does not take a lookup
+   * - repair report (1 a bank, queue of 4)
+     - the word is reported again at its next read
+   * - error log (1 a cycle)
+     - further errors of the cycle counted in ``bf_err_drops``
+
+Cell budget
+~~~~~~~~~~~
+
+The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
+12), RAM macros excluded. The shares are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - budget (cells)
+     - main cost
+   * - pack
+     - 16,000
+     - 8 slots x 53 bits, 48-way select; length ranks
+   * - input buffer
+     - 10,000
+     - 8 x 580 bits and the head select
+   * - issue
+     - 28,000
+     - 64 ports x 8 slots x 55 bits, staging, window
+   * - banks (32)
+     - 90,000
+     - 2,800 a bank: queue 8 x 55 bits, age order, word compare, held
+       word, two testers of six 64-way selects
+   * - reassembly
+     - 28,000
+     - 64 answer ports decoded onto 16 x 8 slots, 16 x 160 bits of state,
+       release ranks
+   * - top
+     - 6,000
+     - engine ports, parity log and reports, statistics
+   * - total
+     - 178,000
+     -
 
 Update engine
 -------------
