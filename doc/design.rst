@@ -80,20 +80,27 @@ its last query has returned. A lookup with no positive length, or with an
 uncorrectable index entry, goes straight to ``jl_rob``.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
-reorder slot. Lane 0 serves even slots and lane 1 odd slots. Each cycle a
-lane picks its oldest ready lookup (the age pick is split over two
-registered levels), hashes its longest remaining positive length and
-requests both banks of the probe. A probe runs only when it gets both banks
-in the same cycle. The eight entries are corrected and compared with the
-key. A clean match ends the lookup. Otherwise the length is dropped and the
-lookup returns to the ready set, and when no length remains the short match
-from the index, or the default, is the answer. A probe that found no clean
-match but read an uncorrectable entry ends the lookup with the error kind.
+reorder slot. Lane 0 serves even slots and lane 1 odd slots. A lookup that
+arrives at an idle lane goes straight to the lane's key stage, and otherwise
+waits for the lane's age pick, which takes the oldest ready lookup. The lane
+forms the key of the longest remaining positive length, hashes it in the
+next cycle and loads its bank request, and a probe runs only when it gets
+both of its banks in the same cycle. The eight entries are compared
+with the key as they come out of the RAMs, next to the check of their
+syndromes. A clean match ends the lookup. On a miss the lookup goes
+straight back to the bank request with the key and hash of its next
+positive length, which were prepared while the probe was in flight, and
+when no length remains the short match from the index, or the default, is
+the answer. A probe that found no clean match but read an uncorrectable
+entry ends the lookup with the error kind. The section "Probe loop" below
+gives the stages cycle by cycle.
 
 ``jl_rob`` takes up to three results a cycle, fills in the family's
 default next hop, and releases the head slot when it is filled and the
-response channel is ready. The slot's credit returns to ``jl_req`` when the
-response is accepted.
+response channel is ready. A result for the head slot goes to the output
+register in the cycle it arrives, so ``m_rsp_tvalid`` rises the next cycle,
+whether the result came from ``jl_bf`` or from a probe lane. The slot's
+credit returns to ``jl_req`` when the response is accepted.
 
 Probe-work credits
 ~~~~~~~~~~~~~~~~~~
@@ -105,6 +112,308 @@ that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
 and the lookup's remaining positive lengths when it ends. The pool,
 ``PROBE_POOL`` (default 512), bounds the probing queued ahead of any lookup,
 which keeps a lookup positive at every length under 1,024 cycles.
+
+Probe loop
+----------
+
+Each lane is a loop of stages around its bank request. A lookup enters the
+loop either straight from ``jl_bf`` (when the lane is idle) or through the
+age pick, probes its longest remaining positive length, and on a miss goes
+round again with the next length without passing the pick. Cycle numbers
+below count from the cycle in which ``bf_prb_valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - registers loaded at its end
+     - work
+   * - arrival (A)
+     - context of the slot; key register (when bypassing)
+     - longest positive length, prefix masked to it
+   * - pick (P1, P2)
+     - group winners; picked slot
+     - oldest ready slot from the head, two registered levels
+   * - key (K, picked lookups only)
+     - key register
+     - context read, key of the length ``top``
+   * - hash (H)
+     - request register, or the spare when it is busy
+     - length code, H3 of the 72-bit key, banks A and B, one-hot banks
+   * - request (Q)
+     - read record and next key, on the grant
+     - bank grant, RAM address and enable, key of the next length
+   * - read (D)
+     - decision record
+     - read data, raw compare, syndromes, H3 of the next key
+   * - decision (R)
+     - fall-back result
+     - hit, miss or error; result to ``jl_rob`` or retry into Q
+   * - fall-back (F)
+     - (none)
+     - result of a corrected compare drives the result port
+
+Context
+~~~~~~~
+
+A lane holds one context per slot of its parity, 64 in all. The context is
+written when the lookup arrives and again only when the lookup returns to
+the ready set. While a lookup goes round the loop its state travels with
+its probe, so the context of a lookup in flight is stale and nothing reads
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - written
+   * - ``active``
+     - 1
+     - set on arrival, cleared at the lookup's result
+   * - ``inflight``
+     - 1
+     - set on the pick or the bypass, cleared when the lookup returns to
+       the ready set or ends
+   * - ``pos``
+     - 48
+     - on arrival, and on return (the lengths not yet probed)
+   * - ``top``
+     - 6
+     - the cycle after arrival, and on return (index of the longest length
+       in ``pos``)
+   * - ``pfx``, ``fam``
+     - 65
+     - on arrival (key-form prefix, unmasked)
+   * - ``short``
+     - 26
+     - on arrival (valid, length and next hop of the short match)
+
+A slot is ready when it is active and not in flight. The pick is the one
+already described: in each group of eight the lowest ready slot at or above
+the head and the lowest overall, then the first such group, registered after
+each level.
+
+Probe record
+~~~~~~~~~~~~
+
+From the request register on, a probe carries its own record: slot, family,
+length, 65-bit marker, the prefix masked to the length, banks A and B (both
+as numbers and as one-hot masks), buckets A and B, ``rem`` (the positive
+lengths below this one) and the short match. The decision register holds
+the same record again for the next length, complete with its hash, so a
+retry only copies it into the request register.
+
+Next length ahead
+~~~~~~~~~~~~~~~~~
+
+The key of the next length depends only on ``rem`` and the masked prefix,
+both in the request register. While the request waits for its grant, a
+log-depth prefix OR over ``rem`` finds the next length, masks the prefix to
+it and takes it out of ``rem``. The read stage registers this key on the
+grant. In the read cycle a second H3 unit of the lane hashes it and the
+bank logic of the hash stage turns the hash into banks and buckets, and the
+decision register takes the finished request for the next length. It is
+computed for every probe with lengths left and used only on a miss, so it
+costs no probe and no credit. A lookup never probes a length that
+longest-first order would not reach.
+
+Request and retry
+~~~~~~~~~~~~~~~~~
+
+The request register is held until both banks are granted. It is loaded,
+when it is empty or granted in that cycle, from one of three sources in
+this order:
+
+#. a retry from the decision stage (a miss with lengths left),
+#. the spare register, which takes a hashed key when the request register
+   was busy,
+#. the hash stage.
+
+A retry that finds the request register held by another lookup's ungranted
+request is not kept waiting. Its lookup returns to the ready set: the
+context gets ``rem`` with the next length still in it and ``top`` pointing
+at that length, and ``inflight`` is cleared. The lookup then comes back
+through the pick, key and hash stages and reaches the request register
+four cycles later than a retry would.
+This happens only under bank contention.
+
+Retries go ahead of new lookups into the request register. This cannot
+starve the oldest lookup. The loop (request, read and decision stages)
+holds at most three lookups, each with at most 47 lengths left, and while
+the oldest lookup of the lane is ready no younger one enters the loop: the
+pick takes the oldest ready slot, and the bypass is used only when no slot
+of the lane is ready. Once the lookups in the loop end or return, the
+oldest one gets the request register. The probe-work pool still bounds the
+probes queued ahead of a lookup, so the 1,024-cycle bound stands.
+
+Bank grant
+~~~~~~~~~~
+
+``jl_prb_arb`` is unchanged. A probe gets both of its banks or neither.
+The older of the two lane requests goes first, by an age order that is
+registered a cycle ahead from the slots that will be in the request
+registers (the retry source included), and the younger takes its banks when
+they do not overlap. The engine takes a bank that neither lane asks for, or
+its bank ahead of both lanes after it has waited ``JL_HOLD_WAIT`` (16)
+cycles. The RAMs read at the end of the grant cycle. Because a probe reads
+both of its key's buckets in one cycle from two different banks, the
+double-copy rule of the cuckoo moves holds as before.
+
+Read and early decision
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In the read cycle the four ways of banks A and B are selected by the
+registered one-hot bank masks. For each of the eight raw entries the read
+stage computes, side by side:
+
+- the raw match: valid bit set, family equal, marker equal;
+- the syndrome (seven check bits recomputed and compared, and the overall
+  parity of the 96 stored bits), and from it the clean bit: syndrome zero
+  and parity even.
+
+The decision register takes the raw words, the eight match bits with the
+lowest matching entry as a one-hot, the eight clean bits and the eight
+syndromes.
+
+When all eight entries are clean, each raw entry equals its corrected form
+and the decision is taken on the match bits:
+
+- a match ends the lookup with the next hop of the lowest matching entry
+  and the probed length;
+- a miss with ``rem`` nonzero is a retry;
+- a miss with ``rem`` zero ends the lookup with the short match, or with the
+  default when there is none.
+
+The result drives the lane's result port into ``jl_rob`` in the decision
+cycle itself, through a few gates from the decision register, and the
+lookup's unprobed lengths (``rem``) go to the credit return.
+
+Syndrome fall-back
+~~~~~~~~~~~~~~~~~~
+
+When any of the eight entries is not clean the raw decision is not used.
+In the same decision cycle the lane corrects the eight entries from the
+registered syndromes, compares them again and registers the outcome in the
+fall-back register, which drives the result port in the next cycle. The
+lookup thus pays one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - after correction
+     - outcome
+   * - a clean match (an entry matches and is not uncorrectable)
+     - MATCH, lookup ends
+   * - no clean match, some entry uncorrectable
+     - ERROR, lookup ends, its unprobed lengths are returned as credits
+   * - no match, no uncorrectable entry, lengths left
+     - the lookup returns to the ready set
+   * - no match, no uncorrectable entry, no length left
+     - short match or default
+
+A fall-back miss with lengths left does not retry directly, so that the
+request register has a single retry source. The context of an unclean
+probe is written in the decision cycle, as for a returning lookup, and the
+flags follow from the fall-back register. The correction report for the
+error log comes from the fall-back stage, so the records are those of
+before.
+
+A lane has one result port. The fall-back register of cycle t holds the
+probe that was in the decision stage in cycle t-1 and was unclean, so it
+can meet the fast result of the next probe. The registered result goes
+first, and the fast result of that cycle waits in a one-entry hold register
+for the next cycle. The hold register and the fall-back register are never
+full together: both would describe the probe of cycle t-1, which was either
+clean or not. An ECC fall-back therefore delays at most one other result of
+the lane by one cycle, and only while the lane produces results back to
+back.
+
+Result and release
+~~~~~~~~~~~~~~~~~~
+
+``jl_rob`` compares each port's slot with its registered head. A result for
+the head goes through the per-source decode and the merge into the output
+skid buffer in its arrival cycle, and is also written into its slot. The
+result ports of the lanes are therefore no longer registered at the sender
+(see "Results into jl_rob"). A lookup sent by ``jl_bf`` to ``jl_rob`` takes the
+same path, so every lookup spends one cycle in ``jl_rob`` when it is the head
+and the output is free. A slot that becomes the head with its result already
+stored leaves the cycle after the previous head, so release runs at one a
+cycle.
+
+Timing of one probe
+~~~~~~~~~~~~~~~~~~~
+
+For an unloaded lookup whose first probe hits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - logic in the cycle
+   * - 0
+     - A
+     - ``bf_prb_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
+       longest length, prefix masked; key register loaded
+   * - 1
+     - H
+     - length code, H3 (AND and a 72-input XOR tree, 8 levels), bank B from
+       bank A and the offset, one-hot banks, request mux; request loaded
+   * - 2
+     - Q
+     - arbitration (overlap, age, engine), bank grants, RAM address mux and
+       enables; next-length key formed and registered on the grant
+   * - 3
+     - D
+     - macro output (218 ps in the library), row select of the tiled
+       macros and bank select (6 levels), raw compare and syndromes; next
+       key hashed; decision register loaded
+   * - 4
+     - R
+     - hit and clean reduction, result on ``prb_rob*``, head compare and
+       merge in ``jl_rob``; output register loaded
+   * - 5
+     -
+     - ``m_rsp_tvalid``
+
+A miss in cycle 4 with lengths left loads the request register with the
+prepared next length at the end of cycle 4, so the second probe is granted
+in cycle 5, read in cycle 6 and decided in cycle 7, and its result gives
+``m_rsp_tvalid`` in cycle 8. Each further probe adds three cycles. An
+unclean probe adds one cycle, and a fall-back miss with lengths left goes
+round through the pick (four cycles more than a retry).
+
+Why each stage fits 1,667 ps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 32-bit add takes about 1.1 ns at the slow corner, so a stage of about 20
+levels of simple gates plus register overhead fits. The longest stages:
+
+- H is the hash stage of the previous design with one more input on the
+  request mux (about 17 levels), which synthesis met with slack. The hash
+  and the bank arbitration stay in different cycles, because together they
+  would not fit.
+- Q is unchanged from the previous design apart from the retry source of
+  the age order, which adds two levels ahead of a register. The next-key
+  logic (prefix OR, mask, about 9 levels) ends in registers and is off the
+  RAM address path.
+- D is the RAM output (218 ps) plus 6 levels of select, then the longer of
+  the marker compare (XNOR and a 67-input AND, about 6 levels) and the
+  syndrome (a 49-input XOR and the 96-bit parity, 7 levels, and the zero
+  test, 3 levels). About 16 levels after the macro. The hash of the next key
+  starts from registers and has the whole cycle.
+- R: the fast decision is 5 levels from the decision register, and in
+  ``jl_rob`` the head arrival, the take and the fan-out to the head pointer
+  and slot flags add about 7. The next hop path is an 8-way AND-OR, the
+  kind select and the merge, about 10 levels. The retry load waits for the
+  lane's grant (the request register must be free), about 13 levels to the
+  request mux. The fall-back correction (syndrome decode, flip, compare)
+  is about 13 levels and ends in the fall-back register.
+
+The full-size synthesis of ``jl_prb`` in "Latency and timing as built" checks
+these counts.
 
 Unit boundaries
 ---------------
@@ -153,7 +462,10 @@ Results into jl_rob
    ``nh`` and ``len`` (7 bits). For DEFAULT and ERROR ``nh`` and ``len`` are
    don't-care and ``jl_rob`` substitutes the default. The three ports never
    name the same slot in one cycle and every slot is written exactly once
-   per allocation. ``rob_prb_head`` is the oldest allocated slot (the next
+   per allocation. ``prb_rob0_*`` and ``prb_rob1_*`` are not registered at
+   the sender: they come from the decision stage of the probe loop through
+   a few gates, so that a hit reaches the output register in its decision
+   cycle. ``rob_prb_head`` is the oldest allocated slot (the next
    to release), used for age. ``rob_upd_pending`` has bit ``s`` set while
    slot ``s`` is allocated and its result has not been written.
 
@@ -281,10 +593,12 @@ share a word.
 Latency and timing as built
 ---------------------------
 
-An unloaded lookup with one probe takes 18 cycles from acceptance to its
-response handshake. The stages are below. Each further probe of the same
-lookup adds about 8 cycles, because the lookup goes back through the
-lane's age pick.
+An unloaded lookup with one probe takes 14 cycles from acceptance to
+``m_rsp_tvalid``, with the stages below, and each further probe of the same
+lookup adds 3 cycles. A lookup with no positive length leaves ``jl_bf`` for
+``jl_rob`` at the point where it would otherwise reach ``jl_prb`` and takes
+10 cycles. The probe and release rows are checked cycle by cycle by the unit
+testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``).
 
 .. list-table::
    :header-rows: 1
@@ -294,13 +608,13 @@ lane's age pick.
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
    * - filter ranks, window, bank queue, filter read and test,
-       reassembly (an empty bank queue is read on arrival, and a lookup
-       leaves in the cycle its last answer arrives)
-     - 7
-   * - probe pick, hash, bank grant, bucket read, ECC, compare
+       reassembly
      - 5
-   * - result into the head slot, response register
-     - 2
+   * - probe: key, hash, bank grant, read with raw compare and syndromes
+       (cycle 0 to 3 of "Timing of one probe")
+     - 4
+   * - decision into ``jl_rob`` and the output register
+     - 1
 
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro

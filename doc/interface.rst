@@ -774,3 +774,11 @@ probe-work credits run short, when the filter stage's input buffer is full,
 or for a cycle that the engine holds, at most one in every WRITE_SHARE
 cycles. A lookup that reaches the hash table completes within 1,024 cycles
 of its acceptance when the response channel is ready.
+
+Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
+and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
+the response channel ready and no other traffic or engine activity. A
+lookup that probes the hash table once takes 14 cycles, and each further
+probe of the same lookup adds at most 4 (3 as designed). A lookup with no
+positive filter length, which never probes, takes 10 cycles. A probe that
+reads an entry with a nonzero syndrome adds one cycle.
