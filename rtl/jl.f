@@ -20,6 +20,8 @@ rtl/jl_prb_arb.v
 rtl/jl_prb_credit.v
 rtl/jl_prb_eng.v
 rtl/jl_prb_err.v
+rtl/jl_prb_hash.v
+rtl/jl_prb_read.v
 rtl/jl_prb_lane.v
 rtl/jl_prb_pick.v
 rtl/jl_prb.v

@@ -1,9 +1,11 @@
-// One probe lane: the context of the 64 reorder slots of one parity, the age
-// pick, key and hash of the longest remaining positive length, the held bank
-// request, and after the grant the bucket words, their correction, the compare
-// and the per-lookup decision. A lookup has at most one probe in flight, and a
-// lookup that arrives while the lane is idle skips the pick and goes straight
-// to the hash stage.
+// One probe lane: the context of the 64 reorder slots of one parity and the
+// probe loop around the lane's bank request. A lookup enters the loop from
+// the age pick, or straight from the filter stage when the lane has nothing
+// ready, and probes its longest remaining length. While a probe is in flight
+// the key and hash of the next length are prepared, so a miss goes straight
+// back to the bank request. The hit or miss is decided on the raw entries
+// when all eight are clean, and on the corrected entries a cycle later
+// otherwise.
 module jl_prb_lane #(
     parameter LANE = 0,
     parameter HT_BUCKET_AW = 14
@@ -44,11 +46,11 @@ module jl_prb_lane #(
     output wire [19:0] res_nh,
     output wire [ 6:0] res_len,
 
-    // positive lengths never probed, at the lookup's result
+    // positive lengths never probed, with the lookup's result
     output wire [47:0] end_rem,
     output wire        miss,
 
-    // correction report of the compare stage, entries 0-3 bucket A, 4-7 bucket B
+    // correction report of the decision stage, entries 0-3 bucket A, 4-7 bucket B
     output wire                    ecc_valid,
     output wire [             7:0] ecc_corr,
     output wire [             7:0] ecc_uncorr,
@@ -68,23 +70,19 @@ module jl_prb_lane #(
   localparam IDX_W = JL_SLOT_W - 1;
   localparam TOP_W = JL_LIDX_W;
   localparam AW = HT_BUCKET_AW;
-  localparam HASH_W = JL_HASH_W - JL_H_HT_BANK_A_LSB;
-  localparam H_BANK_A = 0;
-  localparam H_BUCKET_A = JL_H_HT_BUCKET_A_LSB - JL_H_HT_BANK_A_LSB;
-  localparam H_OFFSET = JL_H_HT_OFFSET_LSB - JL_H_HT_BANK_A_LSB;
-  localparam H_BUCKET_B = JL_H_HT_BUCKET_B_LSB - JL_H_HT_BANK_A_LSB;
   localparam ENTRIES = 2 * JL_HT_WAYS;
   localparam SHORT_W = 1 + JL_SLEN_W + JL_NH_W;
 
-  // fields carried from the request stage to the compare
+  // probe record, from the request register to the decision stage
   localparam T_SNH = 0;
   localparam T_SLEN = T_SNH + JL_NH_W;
   localparam T_SV = T_SLEN + JL_SLEN_W;
-  localparam T_REMNZ = T_SV + 1;
-  localparam T_REM = T_REMNZ + 1;
+  localparam T_REM = T_SV + 1;
   localparam T_BKTB = T_REM + JL_NLONG;
   localparam T_BKTA = T_BKTB + AW;
-  localparam T_BANKB = T_BKTA + AW;
+  localparam T_SELA = T_BKTA + AW;
+  localparam T_BANKS = T_SELA + JL_HT_BANKS;
+  localparam T_BANKB = T_BANKS + JL_HT_BANKS;
   localparam T_BANKA = T_BANKB + JL_HT_BANK_W;
   localparam T_MARK = T_BANKA + JL_HT_BANK_W;
   localparam T_LEN = T_MARK + JL_HE_MARK_W;
@@ -135,44 +133,6 @@ module jl_prb_lane #(
     end
   endfunction
 
-  function [JL_HT_BANKS-1:0] f_bank;
-    input [JL_HT_BANK_W-1:0] bank;
-    integer i;
-    begin
-      f_bank = {JL_HT_BANKS{1'b0}};
-      for (i = 0; i < JL_HT_BANKS; i = i + 1) begin
-        f_bank[i] = (bank == i[JL_HT_BANK_W-1:0]);
-      end
-    end
-  endfunction
-
-  // length of a one-hot length vector
-  function [JL_LEN_W-1:0] f_len;
-    input [JL_NLONG-1:0] onehot;
-    integer i;
-    integer b;
-    begin
-      f_len = {JL_LEN_W{1'b0}};
-      for (b = 0; b < JL_LEN_W; b = b + 1) begin
-        for (i = 0; i < JL_NLONG; i = i + 1) begin
-          if ((((i + JL_SHORT_MAX + 1) >> b) & 1) != 0) f_len[b] = f_len[b] | onehot[i];
-        end
-      end
-    end
-  endfunction
-
-  // marker bit of each length, length 17 at bit 47
-  function [JL_NLONG-1:0] f_reverse;
-    input [JL_NLONG-1:0] onehot;
-    integer i;
-    begin
-      f_reverse = {JL_NLONG{1'b0}};
-      for (i = 0; i < JL_NLONG; i = i + 1) begin
-        f_reverse[JL_NLONG-1-i] = onehot[i];
-      end
-    end
-  endfunction
-
   // the same mask from the index of the probed length
   function [JL_PFX_W-1:0] f_keep;
     input [TOP_W-1:0] t;
@@ -211,21 +171,25 @@ module jl_prb_lane #(
 
   wire [LANE_SLOTS-1:0] prb_ready = prb_active_q & ~prb_inflight_q;
 
-  // pipeline valids and hand-over
+  // stage valids
   reg prb_pick_v_s2;
   reg [IDX_W-1:0] prb_pick_idx_s2;
   reg prb_key_v_s3;
-  reg prb_req_v_s4;
-  reg prb_rd_v_s5;
-  reg prb_raw_v_s6;
-  reg prb_cor_v_s7;
-
-  // The request stage has a spare entry, so the stages ahead of it move on
-  // registered valids alone and the grant only loads the request register.
+  reg prb_req_v_q;
   reg prb_spare_v_q;
-  wire prb_req_take = !prb_req_v_s4 || gnt;
+  reg prb_rd_v_q;
+  reg prb_dec_v_q;
+
+  // The decision stage can hand a retry to the request register; it goes
+  // ahead of the spare and the hash stage.
+  wire prb_retry_want;
+  wire [T_W-1:0] prb_retry_tail;
+  wire prb_req_take = !prb_req_v_q || gnt;
+  wire prb_retry_load = prb_retry_want && prb_req_take;
   wire prb_key_take = !prb_key_v_s3 || !prb_spare_v_q;
   wire prb_key_move = prb_key_v_s3 && !prb_spare_v_q;
+  wire prb_load_spare = prb_req_take && !prb_retry_want && prb_spare_v_q;
+  wire prb_load_key = prb_req_take && !prb_retry_want && !prb_spare_v_q && prb_key_move;
   wire prb_pick_take = !prb_pick_v_s2 || prb_key_take;
   wire prb_pick_cand;
   wire prb_pick_fire;
@@ -234,6 +198,7 @@ module jl_prb_lane #(
 
   wire prb_bypass = in_valid && !prb_pick_v_s2 && !prb_pick_cand && prb_key_take;
 
+  // age pick
   jl_prb_pick #(
       .LANE(LANE)
   ) u_pick (
@@ -258,7 +223,7 @@ module jl_prb_lane #(
     end
   end
 
-  // key of the picked lookup
+  // key of the picked lookup, or of an arrival
   wire [ JL_NLONG-1:0] prb_sel_pos = prb_ctx_pos_q[prb_pick_idx_s2];
   wire [    TOP_W-1:0] prb_sel_top = prb_ctx_top_q[prb_pick_idx_s2];
   wire [ JL_PFX_W-1:0] prb_sel_pfx = prb_ctx_pfx_q[prb_pick_idx_s2];
@@ -300,279 +265,369 @@ module jl_prb_lane #(
     end
   end
 
-  // hash and marker
-  wire [JL_LEN_W-1:0] prb_key_len = f_len(prb_key_first_s3);
-  wire [JL_KEY_W-1:0] prb_key = {prb_key_fam_s3, prb_key_len, prb_key_pfx_s3};
-  wire [HASH_W-1:0] prb_hash;
-  wire [JL_HE_MARK_W-1:0] prb_marker = {prb_key_pfx_s3, 1'b0} | {{(JL_HE_MARK_W - JL_NLONG) {1'b0}}, f_reverse(
-      prb_key_first_s3
-  )};
-  wire [JL_HT_BANK_W-1:0] prb_bank_a = prb_hash[H_BANK_A+:JL_HT_BANK_W];
-  wire [JL_HT_BANK_W-1:0] prb_offset = prb_hash[H_OFFSET+:JL_HT_BANK_W];
-  wire [ JL_HT_BANK_W-1:0] prb_bank_b = prb_bank_a ^ ((prb_offset == {JL_HT_BANK_W{1'b0}}) ? {{(JL_HT_BANK_W - 1) {1'b0}}, 1'b1} : prb_offset);
+  // hash stage
+  wire [    JL_LEN_W-1:0] prb_key_len;
+  wire [JL_HE_MARK_W-1:0] prb_key_marker;
+  wire [JL_HT_BANK_W-1:0] prb_key_bank_a;
+  wire [JL_HT_BANK_W-1:0] prb_key_bank_b;
+  wire [ JL_HT_BANKS-1:0] prb_key_banks;
+  wire [ JL_HT_BANKS-1:0] prb_key_banks_a;
+  wire [          AW-1:0] prb_key_bkt_a;
+  wire [          AW-1:0] prb_key_bkt_b;
 
-  jl_h3 #(
-      .KEY_W(JL_KEY_W),
-      .OUT_W(HASH_W)
-  ) u_h3 (
-      .key (prb_key),
-      .seed(seed_hi),
-      .hash(prb_hash)
+  jl_prb_hash #(
+      .HT_BUCKET_AW(AW)
+  ) u_hash (
+      .seed_hi (seed_hi),
+      .fam     (prb_key_fam_s3),
+      .first   (prb_key_first_s3),
+      .pfx     (prb_key_pfx_s3),
+      .len     (prb_key_len),
+      .marker  (prb_key_marker),
+      .bank_a  (prb_key_bank_a),
+      .bank_b  (prb_key_bank_b),
+      .banks   (prb_key_banks),
+      .banks_a (prb_key_banks_a),
+      .bucket_a(prb_key_bkt_a),
+      .bucket_b(prb_key_bkt_b)
   );
 
-  wire [T_W-1:0] prb_tail_key = {
+  wire [T_W-1:0] prb_key_tail = {
     prb_key_slot_s3,
     prb_key_fam_s3,
     prb_key_len,
-    prb_marker,
-    prb_bank_a,
-    prb_bank_b,
-    prb_hash[H_BUCKET_A+:AW],
-    prb_hash[H_BUCKET_B+:AW],
+    prb_key_marker,
+    prb_key_bank_a,
+    prb_key_bank_b,
+    prb_key_banks,
+    prb_key_banks_a,
+    prb_key_bkt_a,
+    prb_key_bkt_b,
     prb_key_rem_s3,
-    |prb_key_rem_s3,
     prb_key_short_s3
   };
 
   // request, held until both banks are granted
-  reg [T_W-1:0] prb_tail_s4;
-  reg [JL_HT_BANKS-1:0] prb_banks_s4;
-  reg [JL_HT_BANKS-1:0] prb_banks_a_s4;
-  reg [T_W-1:0] prb_spare_tail_q;
-  reg [JL_HT_BANKS-1:0] prb_spare_banks_q;
-  reg [JL_HT_BANKS-1:0] prb_spare_banks_a_q;
+  reg [T_W-1:0] prb_req_q;
+  reg [T_W-1:0] prb_spare_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prb_req_v_s4  <= 1'b0;
-      prb_spare_v_q <= 1'b0;
-    end else if (prb_req_take) begin
-      prb_req_v_s4  <= prb_spare_v_q || prb_key_move;
+      prb_req_v_q   <= 1'b0;
       prb_spare_v_q <= 1'b0;
     end else begin
-      prb_spare_v_q <= prb_spare_v_q || prb_key_move;
+      if (prb_req_take) begin
+        prb_req_v_q <= prb_retry_want || prb_spare_v_q || prb_key_move;
+      end
+      if (prb_spare_v_q) begin
+        prb_spare_v_q <= !prb_load_spare;
+      end else begin
+        prb_spare_v_q <= prb_key_move && !prb_load_key;
+      end
     end
   end
 
-  // the spare copies every key that moves on, and is used only when the
-  // request register was busy
   always @(posedge clk) begin
-    if (prb_key_move) begin
-      prb_spare_tail_q    <= prb_tail_key;
-      prb_spare_banks_q   <= f_bank(prb_bank_a) | f_bank(prb_bank_b);
-      prb_spare_banks_a_q <= f_bank(prb_bank_a);
+    if (!prb_spare_v_q && prb_key_move && !prb_load_key) begin
+      prb_spare_q <= prb_key_tail;
     end
-    if (prb_req_take) begin
-      prb_tail_s4    <= prb_spare_v_q ? prb_spare_tail_q : prb_tail_key;
-      prb_banks_s4   <= prb_spare_v_q ? prb_spare_banks_q : f_bank(prb_bank_a) | f_bank(prb_bank_b);
-      prb_banks_a_s4 <= prb_spare_v_q ? prb_spare_banks_a_q : f_bank(prb_bank_a);
+    if (prb_retry_load) begin
+      prb_req_q <= prb_retry_tail;
+    end else if (prb_load_spare) begin
+      prb_req_q <= prb_spare_q;
+    end else if (prb_load_key) begin
+      prb_req_q <= prb_key_tail;
     end
   end
 
-  assign req_valid    = prb_req_v_s4;
-  assign req_banks    = prb_banks_s4;
-  assign req_banks_a  = prb_banks_a_s4;
+  assign req_valid    = prb_req_v_q;
+  assign req_banks    = prb_req_q[T_BANKS+:JL_HT_BANKS];
+  assign req_banks_a  = prb_req_q[T_SELA+:JL_HT_BANKS];
   assign req_take     = prb_req_take;
-  assign next_slot    = prb_spare_v_q ? prb_spare_tail_q[T_SLOT+:JL_SLOT_W] : prb_key_slot_s3;
-  assign req_slot     = prb_tail_s4[T_SLOT+:JL_SLOT_W];
-  assign req_bucket_a = prb_tail_s4[T_BKTA+:AW];
-  assign req_bucket_b = prb_tail_s4[T_BKTB+:AW];
+  assign next_slot    = prb_retry_want ? prb_retry_tail[T_SLOT+:JL_SLOT_W] :
+      prb_spare_v_q ? prb_spare_q[T_SLOT+:JL_SLOT_W] : prb_key_slot_s3;
+  assign req_slot     = prb_req_q[T_SLOT+:JL_SLOT_W];
+  assign req_bucket_a = prb_req_q[T_BKTA+:AW];
+  assign req_bucket_b = prb_req_q[T_BKTB+:AW];
 
-  // read in flight
-  reg [T_W-1:0] prb_tail_s5;
+  // key of the next length, from the request
+  wire [JL_NLONG-1:0] prb_req_rem = prb_req_q[T_REM+:JL_NLONG];
+  wire [JL_NLONG-1:0] prb_req_above = f_above(prb_req_rem);
+  wire [JL_NLONG-1:0] prb_req_next = prb_req_rem & ~prb_req_above;
+  wire [JL_PFX_W-1:0] prb_req_next_pfx = prb_req_q[T_MARK+1+:JL_PFX_W] &
+      f_keep_above(prb_req_above);
+
+  // read in flight, with the next key
+  reg [T_W-1:0] prb_rd_q;
+  reg [JL_NLONG-1:0] prb_rd_next_first_q;
+  reg [JL_PFX_W-1:0] prb_rd_next_pfx_q;
+  reg [JL_NLONG-1:0] prb_rd_next_rem_q;
+  reg [TOP_W-1:0] prb_rd_next_top_q;
+  wire prb_issue = prb_req_v_q && gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prb_rd_v_s5 <= 1'b0;
+      prb_rd_v_q <= 1'b0;
     end else begin
-      prb_rd_v_s5 <= prb_req_v_s4 && gnt;
+      prb_rd_v_q <= prb_issue;
     end
   end
 
   always @(posedge clk) begin
-    prb_tail_s5 <= prb_tail_s4;
+    if (prb_issue) begin
+      prb_rd_q            <= prb_req_q;
+      prb_rd_next_first_q <= prb_req_next;
+      prb_rd_next_pfx_q   <= prb_req_next_pfx;
+      prb_rd_next_rem_q   <= prb_req_rem & prb_req_above;
+      prb_rd_next_top_q   <= f_index(prb_req_next);
+    end
   end
 
-  // bucket words of both banks
-  wire [JL_HT_BANK_W-1:0] prb_rd_bank_a = prb_tail_s5[T_BANKA+:JL_HT_BANK_W];
-  wire [JL_HT_BANK_W-1:0] prb_rd_bank_b = prb_tail_s5[T_BANKB+:JL_HT_BANK_W];
-  reg [ENTRIES*JL_HT_ENTRY_W-1:0] prb_rd_words;
-  integer bank_i;
-  integer way_i;
+  // bucket words, raw compare and correction
+  wire [              ENTRIES-1:0] prb_rd_first;
+  wire                             prb_rd_hit;
+  wire [              ENTRIES-1:0] prb_rd_clean;
+  wire [ ENTRIES*JL_HT_DATA_W-1:0] prb_rd_fix;
+  wire [              ENTRIES-1:0] prb_rd_corr;
+  wire [              ENTRIES-1:0] prb_rd_uncorr;
+  wire [            ENTRIES*8-1:0] prb_rd_syn;
+  wire [          JL_HT_BANKS-1:0] prb_rd_sel_a = prb_rd_q[T_SELA+:JL_HT_BANKS];
+
+  jl_prb_read u_read (
+      .rd_data    (rd_data),
+      .sel_a      (prb_rd_sel_a),
+      .sel_b      (prb_rd_q[T_BANKS+:JL_HT_BANKS] & ~prb_rd_sel_a),
+      .fam        (prb_rd_q[T_FAM]),
+      .marker     (prb_rd_q[T_MARK+:JL_HE_MARK_W]),
+      .match_first(prb_rd_first),
+      .hit        (prb_rd_hit),
+      .clean      (prb_rd_clean),
+      .fix_data   (prb_rd_fix),
+      .fix_corr   (prb_rd_corr),
+      .fix_uncorr (prb_rd_uncorr),
+      .fix_syn    (prb_rd_syn)
+  );
+
+  // hash of the next length
+  wire [    JL_LEN_W-1:0] prb_next_len;
+  wire [JL_HE_MARK_W-1:0] prb_next_marker;
+  wire [JL_HT_BANK_W-1:0] prb_next_bank_a;
+  wire [JL_HT_BANK_W-1:0] prb_next_bank_b;
+  wire [ JL_HT_BANKS-1:0] prb_next_banks;
+  wire [ JL_HT_BANKS-1:0] prb_next_banks_a;
+  wire [          AW-1:0] prb_next_bkt_a;
+  wire [          AW-1:0] prb_next_bkt_b;
+
+  jl_prb_hash #(
+      .HT_BUCKET_AW(AW)
+  ) u_hash_next (
+      .seed_hi (seed_hi),
+      .fam     (prb_rd_q[T_FAM]),
+      .first   (prb_rd_next_first_q),
+      .pfx     (prb_rd_next_pfx_q),
+      .len     (prb_next_len),
+      .marker  (prb_next_marker),
+      .bank_a  (prb_next_bank_a),
+      .bank_b  (prb_next_bank_b),
+      .banks   (prb_next_banks),
+      .banks_a (prb_next_banks_a),
+      .bucket_a(prb_next_bkt_a),
+      .bucket_b(prb_next_bkt_b)
+  );
+
+  // decision register
+  reg [T_W-1:0] prb_dec_q;
+  reg [T_W-1:0] prb_dec_next_q;
+  reg [TOP_W-1:0] prb_dec_next_top_q;
+  reg [ENTRIES-1:0] prb_dec_first_q;
+  reg prb_dec_hit_q;
+  reg [ENTRIES-1:0] prb_dec_clean_q;
+  reg [ENTRIES*JL_HT_DATA_W-1:0] prb_dec_fix_q;
+  reg [ENTRIES-1:0] prb_dec_corr_q;
+  reg [ENTRIES-1:0] prb_dec_uncorr_q;
+  reg [ENTRIES*8-1:0] prb_dec_syn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prb_dec_v_q <= 1'b0;
+    end else begin
+      prb_dec_v_q <= prb_rd_v_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prb_rd_v_q) begin
+      prb_dec_q <= prb_rd_q;
+      prb_dec_next_q <= {
+        prb_rd_q[T_SLOT+:JL_SLOT_W],
+        prb_rd_q[T_FAM],
+        prb_next_len,
+        prb_next_marker,
+        prb_next_bank_a,
+        prb_next_bank_b,
+        prb_next_banks,
+        prb_next_banks_a,
+        prb_next_bkt_a,
+        prb_next_bkt_b,
+        prb_rd_next_rem_q,
+        prb_rd_q[T_SV],
+        prb_rd_q[T_SLEN+:JL_SLEN_W],
+        prb_rd_q[T_SNH+:JL_NH_W]
+      };
+      prb_dec_next_top_q <= prb_rd_next_top_q;
+      prb_dec_first_q <= prb_rd_first;
+      prb_dec_hit_q <= prb_rd_hit;
+      prb_dec_clean_q <= prb_rd_clean;
+      prb_dec_fix_q <= prb_rd_fix;
+      prb_dec_corr_q <= prb_rd_corr;
+      prb_dec_uncorr_q <= prb_rd_uncorr;
+      prb_dec_syn_q <= prb_rd_syn;
+    end
+  end
+
+  // fast decision on the raw compare
+  wire [JL_SLOT_W-1:0] prb_dec_slot = prb_dec_q[T_SLOT+:JL_SLOT_W];
+  wire prb_dec_more = |prb_dec_q[T_REM+:JL_NLONG];
+  wire prb_dec_short = prb_dec_q[T_SV];
+  wire prb_dec_all_clean = &prb_dec_clean_q;
+  wire prb_fast = prb_dec_v_q && prb_dec_all_clean;
+  wire prb_fast_end = prb_fast && (prb_dec_hit_q || !prb_dec_more);
+  wire prb_fast_ret = prb_retry_want && !prb_req_take;
+  wire prb_slow = prb_dec_v_q && !prb_dec_all_clean;
+
+  assign prb_retry_want = prb_fast && !prb_dec_hit_q && prb_dec_more;
+  assign prb_retry_tail = prb_dec_next_q;
+
+  reg [JL_NH_W-1:0] prb_fast_nh;
+  integer entry_i;
 
   always @(*) begin
-    prb_rd_words = {ENTRIES * JL_HT_ENTRY_W{1'b0}};
-    for (bank_i = 0; bank_i < JL_HT_BANKS; bank_i = bank_i + 1) begin
-      for (way_i = 0; way_i < JL_HT_WAYS; way_i = way_i + 1) begin
-        if (prb_rd_bank_a == bank_i[JL_HT_BANK_W-1:0]) begin
-          prb_rd_words[way_i*JL_HT_ENTRY_W+:JL_HT_ENTRY_W] =
-              rd_data[(bank_i*JL_HT_WAYS+way_i)*JL_HT_ENTRY_W+:JL_HT_ENTRY_W];
-        end
-        if (prb_rd_bank_b == bank_i[JL_HT_BANK_W-1:0]) begin
-          prb_rd_words[(JL_HT_WAYS+way_i)*JL_HT_ENTRY_W+:JL_HT_ENTRY_W] =
-              rd_data[(bank_i*JL_HT_WAYS+way_i)*JL_HT_ENTRY_W+:JL_HT_ENTRY_W];
-        end
-      end
+    prb_fast_nh = {JL_NH_W{1'b0}};
+    for (entry_i = 0; entry_i < ENTRIES; entry_i = entry_i + 1) begin
+      prb_fast_nh = prb_fast_nh | ({JL_NH_W{prb_dec_first_q[entry_i]}} &
+          prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_NH_LSB+:JL_NH_W]);
     end
   end
 
-  reg [                  T_W-1:0] prb_tail_s6;
-  reg [ENTRIES*JL_HT_ENTRY_W-1:0] prb_raw_s6;
+  wire [JL_KIND_W-1:0] prb_fast_kind = (prb_dec_hit_q || prb_dec_short) ? JL_KIND_MATCH :
+      JL_KIND_DEFAULT;
+  wire [JL_NH_W-1:0] prb_fast_res_nh = prb_dec_hit_q ? prb_fast_nh : prb_dec_q[T_SNH+:JL_NH_W];
+  wire [JL_LEN_W-1:0] prb_fast_len = prb_dec_hit_q ? prb_dec_q[T_LEN+:JL_LEN_W] :
+      {{(JL_LEN_W - JL_SLEN_W) {1'b0}}, prb_dec_q[T_SLEN+:JL_SLEN_W]};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prb_raw_v_s6 <= 1'b0;
-    end else begin
-      prb_raw_v_s6 <= prb_rd_v_s5;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (prb_rd_v_s5) begin
-      prb_tail_s6 <= prb_tail_s5;
-      prb_raw_s6  <= prb_rd_words;
-    end
-  end
-
-  // correction
-  wire [ENTRIES*JL_HT_DATA_W-1:0] prb_fix_data;
-  wire [             ENTRIES-1:0] prb_fix_corr;
-  wire [             ENTRIES-1:0] prb_fix_uncorr;
-  wire [           ENTRIES*8-1:0] prb_fix_syn;
-
-  genvar entry_g;
-  generate
-    for (entry_g = 0; entry_g < ENTRIES; entry_g = entry_g + 1) begin : g_fix
-      jl_secded_dec #(
-          .K (JL_HT_DATA_W),
-          .CW(JL_HT_CHECK_W)
-      ) u_dec (
-          .data_in      (prb_raw_s6[entry_g*JL_HT_ENTRY_W+:JL_HT_DATA_W]),
-          .check_in     (prb_raw_s6[entry_g*JL_HT_ENTRY_W+JL_HT_DATA_W+:JL_HT_CHECK_W]),
-          .data_out     (prb_fix_data[entry_g*JL_HT_DATA_W+:JL_HT_DATA_W]),
-          .corrected    (prb_fix_corr[entry_g]),
-          .uncorrectable(prb_fix_uncorr[entry_g]),
-          .syndrome     (prb_fix_syn[entry_g*8+:8])
-      );
-    end
-  endgenerate
-
-  reg [                 T_W-1:0] prb_tail_s7;
-  reg [ENTRIES*JL_HT_DATA_W-1:0] prb_cor_data_s7;
-  reg [             ENTRIES-1:0] prb_cor_corr_s7;
-  reg [             ENTRIES-1:0] prb_cor_uncorr_s7;
-  reg [           ENTRIES*8-1:0] prb_cor_syn_s7;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prb_cor_v_s7 <= 1'b0;
-    end else begin
-      prb_cor_v_s7 <= prb_raw_v_s6;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (prb_raw_v_s6) begin
-      prb_tail_s7       <= prb_tail_s6;
-      prb_cor_data_s7   <= prb_fix_data;
-      prb_cor_corr_s7   <= prb_fix_corr;
-      prb_cor_uncorr_s7 <= prb_fix_uncorr;
-      prb_cor_syn_s7    <= prb_fix_syn;
-    end
-  end
-
-  // compare
-  wire    [   JL_SLOT_W-1:0] prb_cmp_slot = prb_tail_s7[T_SLOT+:JL_SLOT_W];
-  wire                       prb_cmp_fam = prb_tail_s7[T_FAM];
-  wire    [JL_HE_MARK_W-1:0] prb_cmp_marker = prb_tail_s7[T_MARK+:JL_HE_MARK_W];
-  reg     [     ENTRIES-1:0] prb_cmp_match;
-  reg     [     JL_NH_W-1:0] prb_cmp_nh;
-  integer                    entry_i;
+  // fall-back compare on the corrected entries
+  wire [JL_HE_MARK_W-1:0] prb_dec_marker = prb_dec_q[T_MARK+:JL_HE_MARK_W];
+  wire prb_dec_fam = prb_dec_q[T_FAM];
+  reg [ENTRIES-1:0] prb_fix_match;
+  reg [JL_NH_W-1:0] prb_fix_nh;
 
   always @(*) begin
-    prb_cmp_nh = {JL_NH_W{1'b0}};
+    prb_fix_nh = {JL_NH_W{1'b0}};
     for (entry_i = ENTRIES - 1; entry_i >= 0; entry_i = entry_i - 1) begin
-      prb_cmp_match[entry_i] = prb_cor_data_s7[entry_i*JL_HT_DATA_W+JL_HE_VALID_BIT] &&
-          (prb_cor_data_s7[entry_i*JL_HT_DATA_W+JL_HE_FAM_BIT] == prb_cmp_fam) &&
-          (prb_cor_data_s7[entry_i*JL_HT_DATA_W+JL_HE_MARK_LSB+:JL_HE_MARK_W] == prb_cmp_marker) &&
-          !prb_cor_uncorr_s7[entry_i];
-      if (prb_cmp_match[entry_i]) begin
-        prb_cmp_nh = prb_cor_data_s7[entry_i*JL_HT_DATA_W+JL_HE_NH_LSB+:JL_NH_W];
+      prb_fix_match[entry_i] = prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_VALID_BIT] &&
+          (prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_FAM_BIT] == prb_dec_fam) &&
+          (prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_MARK_LSB+:JL_HE_MARK_W] == prb_dec_marker) &&
+          !prb_dec_uncorr_q[entry_i];
+      if (prb_fix_match[entry_i]) begin
+        prb_fix_nh = prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_NH_LSB+:JL_NH_W];
       end
     end
   end
 
-  wire                 prb_cmp_hit = |prb_cmp_match;
-  wire                 prb_cmp_err = |prb_cor_uncorr_s7;
-  wire                 prb_cmp_more = prb_tail_s7[T_REMNZ];
-  wire                 prb_cmp_end = prb_cor_v_s7 && (prb_cmp_hit || prb_cmp_err || !prb_cmp_more);
-  wire                 prb_cmp_short = prb_tail_s7[T_SV];
+  wire prb_fix_hit = |prb_fix_match;
+  wire prb_fix_err = |prb_dec_uncorr_q;
+  wire prb_slow_end = prb_slow && (prb_fix_hit || prb_fix_err || !prb_dec_more);
+  wire prb_slow_ret = prb_slow && !prb_slow_end;
 
-  // results and lookup end
-  reg                  prb_res_v_q;
-  reg  [JL_SLOT_W-1:0] prb_res_slot_q;
-  reg  [JL_KIND_W-1:0] prb_res_kind_q;
-  reg  [  JL_NH_W-1:0] prb_res_nh_q;
-  reg  [ JL_LEN_W-1:0] prb_res_len_q;
-  reg  [ JL_NLONG-1:0] prb_end_rem_q;
-  reg                  prb_miss_q;
+  // fall-back result, one cycle after the decision
+  reg prb_fb_v_q;
+  reg prb_fb_ret_q;
+  reg [JL_SLOT_W-1:0] prb_fb_slot_q;
+  reg [JL_KIND_W-1:0] prb_fb_kind_q;
+  reg [JL_NH_W-1:0] prb_fb_nh_q;
+  reg [JL_LEN_W-1:0] prb_fb_len_q;
+  reg [JL_NLONG-1:0] prb_fb_rem_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prb_res_v_q <= 1'b0;
-      prb_miss_q  <= 1'b0;
+      prb_fb_v_q   <= 1'b0;
+      prb_fb_ret_q <= 1'b0;
     end else begin
-      prb_res_v_q <= prb_cmp_end;
-      prb_miss_q  <= prb_cor_v_s7 && !prb_cmp_hit;
+      prb_fb_v_q   <= prb_slow_end;
+      prb_fb_ret_q <= prb_slow_ret;
     end
   end
 
   always @(posedge clk) begin
-    prb_res_slot_q <= prb_cmp_slot;
-    prb_end_rem_q  <= prb_cmp_end ? prb_tail_s7[T_REM+:JL_NLONG] : {JL_NLONG{1'b0}};
-    if (prb_cmp_hit) begin
-      prb_res_kind_q <= JL_KIND_MATCH;
-      prb_res_nh_q   <= prb_cmp_nh;
-      prb_res_len_q  <= prb_tail_s7[T_LEN+:JL_LEN_W];
-    end else if (prb_cmp_err) begin
-      prb_res_kind_q <= JL_KIND_ERROR;
-      prb_res_nh_q   <= {JL_NH_W{1'b0}};
-      prb_res_len_q  <= {JL_LEN_W{1'b0}};
-    end else if (prb_cmp_short) begin
-      prb_res_kind_q <= JL_KIND_MATCH;
-      prb_res_nh_q   <= prb_tail_s7[T_SNH+:JL_NH_W];
-      prb_res_len_q  <= {{(JL_LEN_W - JL_SLEN_W) {1'b0}}, prb_tail_s7[T_SLEN+:JL_SLEN_W]};
-    end else begin
-      prb_res_kind_q <= JL_KIND_DEFAULT;
-      prb_res_nh_q   <= {JL_NH_W{1'b0}};
-      prb_res_len_q  <= {JL_LEN_W{1'b0}};
+    if (prb_slow) begin
+      prb_fb_slot_q <= prb_dec_slot;
+      prb_fb_rem_q  <= prb_dec_q[T_REM+:JL_NLONG];
+      if (prb_fix_hit) begin
+        prb_fb_kind_q <= JL_KIND_MATCH;
+        prb_fb_nh_q   <= prb_fix_nh;
+        prb_fb_len_q  <= prb_dec_q[T_LEN+:JL_LEN_W];
+      end else if (prb_fix_err) begin
+        prb_fb_kind_q <= JL_KIND_ERROR;
+        prb_fb_nh_q   <= {JL_NH_W{1'b0}};
+        prb_fb_len_q  <= {JL_LEN_W{1'b0}};
+      end else begin
+        prb_fb_kind_q <= prb_dec_short ? JL_KIND_MATCH : JL_KIND_DEFAULT;
+        prb_fb_nh_q   <= prb_dec_q[T_SNH+:JL_NH_W];
+        prb_fb_len_q  <= {{(JL_LEN_W - JL_SLEN_W) {1'b0}}, prb_dec_q[T_SLEN+:JL_SLEN_W]};
+      end
     end
   end
 
-  assign res_valid    = prb_res_v_q;
-  assign res_slot     = prb_res_slot_q;
-  assign res_kind     = prb_res_kind_q;
-  assign res_nh       = prb_res_nh_q;
-  assign res_len      = prb_res_len_q;
-  assign end_rem      = prb_end_rem_q;
-  assign miss         = prb_miss_q;
+  // Result port. A registered result (fall-back or hold) goes first, and a
+  // fast result of the same cycle waits one cycle in the hold register.
+  reg prb_hold_v_q;
+  reg [JL_SLOT_W-1:0] prb_hold_slot_q;
+  reg [JL_KIND_W-1:0] prb_hold_kind_q;
+  reg [JL_NH_W-1:0] prb_hold_nh_q;
+  reg [JL_LEN_W-1:0] prb_hold_len_q;
+  reg [JL_NLONG-1:0] prb_hold_rem_q;
+  wire prb_out_reg = prb_fb_v_q || prb_hold_v_q;
+  wire prb_hold_load = prb_fast_end && prb_out_reg;
 
-  assign ecc_valid    = prb_cor_v_s7;
-  assign ecc_corr     = prb_cor_corr_s7;
-  assign ecc_uncorr   = prb_cor_uncorr_s7;
-  assign ecc_syn      = prb_cor_syn_s7;
-  assign ecc_bank_a   = prb_tail_s7[T_BANKA+:JL_HT_BANK_W];
-  assign ecc_bank_b   = prb_tail_s7[T_BANKB+:JL_HT_BANK_W];
-  assign ecc_bucket_a = prb_tail_s7[T_BKTA+:AW];
-  assign ecc_bucket_b = prb_tail_s7[T_BKTB+:AW];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prb_hold_v_q <= 1'b0;
+    end else begin
+      prb_hold_v_q <= prb_hold_load;
+    end
+  end
 
-  // next length to probe, written back while the lookup is in flight
-  wire [JL_NLONG-1:0] prb_key_above = f_above(prb_key_rem_s3);
-  wire [TOP_W-1:0] prb_key_next = f_index(prb_key_rem_s3 & ~prb_key_above);
+  always @(posedge clk) begin
+    if (prb_hold_load) begin
+      prb_hold_slot_q <= prb_dec_slot;
+      prb_hold_kind_q <= prb_fast_kind;
+      prb_hold_nh_q   <= prb_fast_res_nh;
+      prb_hold_len_q  <= prb_fast_len;
+      prb_hold_rem_q  <= prb_dec_q[T_REM+:JL_NLONG];
+    end
+  end
+
+  assign res_valid = prb_out_reg || prb_fast_end;
+  assign res_slot = prb_fb_v_q ? prb_fb_slot_q : prb_hold_v_q ? prb_hold_slot_q : prb_dec_slot;
+  assign res_kind = prb_fb_v_q ? prb_fb_kind_q : prb_hold_v_q ? prb_hold_kind_q : prb_fast_kind;
+  assign res_nh = prb_fb_v_q ? prb_fb_nh_q : prb_hold_v_q ? prb_hold_nh_q : prb_fast_res_nh;
+  assign res_len = prb_fb_v_q ? prb_fb_len_q : prb_hold_v_q ? prb_hold_len_q : prb_fast_len;
+  assign end_rem = prb_fb_v_q ? prb_fb_rem_q : prb_hold_v_q ? prb_hold_rem_q :
+      prb_fast_end ? prb_dec_q[T_REM+:JL_NLONG] : {JL_NLONG{1'b0}};
+  assign miss = prb_dec_v_q && (prb_dec_all_clean ? !prb_dec_hit_q : !prb_fix_hit);
+
+  assign ecc_valid = prb_dec_v_q;
+  assign ecc_corr = prb_dec_corr_q;
+  assign ecc_uncorr = prb_dec_uncorr_q;
+  assign ecc_syn = prb_dec_syn_q;
+  assign ecc_bank_a = prb_dec_q[T_BANKA+:JL_HT_BANK_W];
+  assign ecc_bank_b = prb_dec_q[T_BANKB+:JL_HT_BANK_W];
+  assign ecc_bucket_a = prb_dec_q[T_BKTA+:AW];
+  assign ecc_bucket_b = prb_dec_q[T_BKTB+:AW];
 
   // context flags
-  wire [IDX_W-1:0] prb_key_idx = prb_key_slot_s3[JL_SLOT_W-1:1];
-  wire [IDX_W-1:0] prb_cmp_idx = prb_cmp_slot[JL_SLOT_W-1:1];
+  wire [IDX_W-1:0] prb_dec_idx = prb_dec_slot[JL_SLOT_W-1:1];
+  wire [IDX_W-1:0] prb_fb_idx = prb_fb_slot_q[JL_SLOT_W-1:1];
   integer slot_i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -586,17 +641,19 @@ module jl_prb_lane #(
           prb_inflight_q[slot_i] <= prb_bypass;
         end else if (prb_pick_onehot[slot_i]) begin
           prb_inflight_q[slot_i] <= 1'b1;
-        end else if (prb_cor_v_s7 && (prb_cmp_idx == slot_i[IDX_W-1:0])) begin
+        end else if ((prb_fast_end || prb_fast_ret) && (prb_dec_idx == slot_i[IDX_W-1:0])) begin
           prb_inflight_q[slot_i] <= 1'b0;
-          if (prb_cmp_end) prb_active_q[slot_i] <= 1'b0;
+          if (prb_fast_end) prb_active_q[slot_i] <= 1'b0;
+        end else if ((prb_fb_v_q || prb_fb_ret_q) && (prb_fb_idx == slot_i[IDX_W-1:0])) begin
+          prb_inflight_q[slot_i] <= 1'b0;
+          if (prb_fb_v_q) prb_active_q[slot_i] <= 1'b0;
         end
       end
     end
   end
 
   // The first length of an arriving lookup is written a cycle late, from a
-  // registered copy. The slot cannot be picked before that, and the hash-stage
-  // write of a bypassed lookup in the same cycle comes last and wins.
+  // registered copy. The slot cannot be picked before that.
   reg prb_arr_v_q;
   reg [IDX_W-1:0] prb_arr_idx_q;
   reg [JL_NLONG-1:0] prb_arr_pos_q;
@@ -615,8 +672,11 @@ module jl_prb_lane #(
     prb_arr_pos_q <= in_pos;
   end
 
-  // context data: written on arrival, and the remaining lengths written back
-  // from the hash stage while the lookup is in flight
+  // Context data is written on arrival and when a lookup leaves the loop
+  // without a result. An unclean probe writes it in its decision cycle in
+  // case the fall-back sends it back; a lookup that ends ignores it.
+  wire prb_ctx_ret = prb_fast_ret || prb_slow;
+
   always @(posedge clk) begin
     if (in_valid) begin
       prb_ctx_pos_q[prb_in_idx]   <= in_pos;
@@ -627,9 +687,9 @@ module jl_prb_lane #(
     if (prb_arr_v_q) begin
       prb_ctx_top_q[prb_arr_idx_q] <= prb_arr_top;
     end
-    if (prb_key_v_s3) begin
-      prb_ctx_pos_q[prb_key_idx] <= prb_key_rem_s3;
-      prb_ctx_top_q[prb_key_idx] <= prb_key_next;
+    if (prb_ctx_ret) begin
+      prb_ctx_pos_q[prb_dec_idx] <= prb_dec_q[T_REM+:JL_NLONG];
+      prb_ctx_top_q[prb_dec_idx] <= prb_dec_next_top_q;
     end
   end
 

@@ -5,6 +5,8 @@ rtl/jl_h3.v
 rtl/jl_secded_enc.v
 rtl/jl_secded_dec.v
 rtl/jl_prb_pick.v
+rtl/jl_prb_hash.v
+rtl/jl_prb_read.v
 rtl/jl_prb_lane.v
 rtl/jl_prb_arb.v
 rtl/jl_prb_eng.v
