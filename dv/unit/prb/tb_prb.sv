@@ -514,6 +514,9 @@ module tb;
   result_t slot_expect[SLOTS];
   int unsigned slot_sent[SLOTS];
   bit slot_timed[SLOTS];
+  int unsigned slot_arrived[SLOTS];
+  int slot_exact[SLOTS];
+  int exact_checked = 0;
   int unsigned alloc_seq = 0;
   int unsigned rel_seq = 0;
   int sent = 0;
@@ -553,6 +556,13 @@ module tb;
     if (lat > max_latency) max_latency = lat;
     if (lat > LOOKUP_LAT_MAX) fail($sformatf("slot %0d took %0d cycles", slot, lat));
     if (slot_timed[slot]) timed_latency = lat;
+    if (slot_exact[slot] >= 0) begin
+      automatic int took = cyc - slot_arrived[slot];
+      exact_checked++;
+      if (took != slot_exact[slot])
+        fail($sformatf("slot %0d: result %0d cycles after bf_prb_valid, expected exactly %0d", slot,
+                       took, slot_exact[slot]));
+    end
     res_kind_count[kind]++;
     results++;
     slot_state[slot] = S_DONE;
@@ -561,6 +571,7 @@ module tb;
   // results, credits and statistics
   always @(posedge clk) begin
     if (rst_n) begin
+      if (bf_prb_valid) slot_arrived[bf_prb_slot] = cyc;
       if (prb_rob0_valid) check_result(0, prb_rob0_slot, prb_rob0_kind, prb_rob0_nh, prb_rob0_len);
       if (prb_rob1_valid) check_result(1, prb_rob1_slot, prb_rob1_kind, prb_rob1_nh, prb_rob1_len);
       if (prb_rob0_valid && prb_rob1_valid && prb_rob0_slot == prb_rob1_slot)
@@ -587,7 +598,8 @@ module tb;
   end
 
   // one lookup to the probe unit, in the next cycle
-  task automatic send_lookup(bit fam, bit [63:0] pfx, bit [47:0] pos, bit timed = 0);
+  task automatic send_lookup(bit fam, bit [63:0] pfx, bit [47:0] pos, bit timed = 0,
+                             int exact = -1);
     int s;
     bit sv = 1'($urandom_range(1));
     int slen = $urandom_range(16);
@@ -599,6 +611,7 @@ module tb;
     slot_state[s]  = S_PROBE;
     slot_sent[s]   = cyc + 1;
     slot_timed[s]  = timed;
+    slot_exact[s]  = exact;
     credit_expect += $countones(pos);
     probes_expect += slot_expect[s].probes;
     misses_expect += slot_expect[s].probes - slot_expect[s].probe_hit;
@@ -806,6 +819,81 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // cycle-exact latencies, one lookup at a time on an idle unit
+
+  localparam int LAT_FIRST = 4;
+  localparam int LAT_FURTHER = 3;
+  localparam int LAT_FALLBACK = 1;
+
+  int exact_cases = 0;
+
+  // a route with a single copy and no route at the two lengths above it
+  function automatic bit pick_timed_route(output bit [71:0] key);
+    foreach (route_keys[i]) begin
+      automatic bit [71:0] k = route_keys[i];
+      automatic bit fam = k[71];
+      automatic int len = k[70:64];
+      automatic int maxl = fam ? 64 : 32;
+      if (len < 17 || len + 2 > maxl || route_loc1[k] >= 0) continue;
+      if (route_nh.exists(make_key(fam, len + 1, k[63:0]))) continue;
+      if (route_nh.exists(make_key(fam, len + 2, k[63:0]))) continue;
+      key = k;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic exact_lookup(string what, bit [71:0] key, int above, int expect_lat);
+    bit fam = key[71];
+    int len = key[70:64];
+    bit [47:0] pos = '0;
+    for (int i = 0; i <= above; i++) pos[len-17+i] = 1'b1;
+    drain();
+    send_lookup(fam, key[63:0], pos, 0, expect_lat);
+    drain();
+    exact_cases++;
+    $display("exact latency: %s, %0d cycles expected", what, expect_lat);
+  endtask
+
+  task automatic repair(int b, int w, int a);
+    flips[b][w][a] = '0;
+    ram_put(b, w, a, shadow[b][w][a]);
+  endtask
+
+  task automatic exact_phase();
+    bit [71:0] key;
+    int b, w, a, ow;
+    if (!pick_timed_route(key)) begin
+      fail("no route suits the latency cases");
+      return;
+    end
+    loc_split(route_loc0[key], b, w, a);
+
+    // clean table: one, two and three probes, and a lookup that misses
+    exact_lookup("hit on the first probe", key, 0, LAT_FIRST);
+    exact_lookup("hit on the second probe", key, 1, LAT_FIRST + LAT_FURTHER);
+    exact_lookup("hit on the third probe", key, 2, LAT_FIRST + 2 * LAT_FURTHER);
+    begin
+      bit [71:0] longer = make_key(key[71], key[70:64] + 1, key[63:0]);
+      exact_lookup("single probe that misses", longer, 0, LAT_FIRST);
+    end
+
+    // nonzero syndromes: the decision falls back to the corrected entries
+    inject(b, w, a, 1);
+    exact_lookup("hit on an entry with one flipped bit", key, 0, LAT_FIRST + LAT_FALLBACK);
+    exact_lookup("hit on the second probe, flipped bit", key, 1,
+                 LAT_FIRST + LAT_FURTHER + LAT_FALLBACK);
+    repair(b, w, a);
+    ow = (w + 1) % WAYS;
+    inject(b, ow, a, 2);
+    exact_lookup("clean hit beside an uncorrectable entry", key, 0, LAT_FIRST + LAT_FALLBACK);
+    repair(b, ow, a);
+    inject(b, w, a, 2);
+    exact_lookup("uncorrectable route entry, error result", key, 0, LAT_FIRST + LAT_FALLBACK);
+    repair(b, w, a);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // phases
 
   bit traffic_on = 0;
@@ -951,6 +1039,10 @@ module tb;
     $display("lookup positive at all 48 lengths: %0d cycles", timed_latency);
     if (timed_latency < 0 || timed_latency > ALL48_LAT_MAX)
       fail($sformatf("all-length lookup took %0d cycles", timed_latency));
+
+    exact_phase();
+    $display("exact latency cases: %0d lookups checked", exact_checked);
+    if (exact_checked != exact_cases) fail("an exact latency case gave no result");
 
     repeat (10) @(negedge clk);
     $display("results: %0d (match %0d, default %0d, error %0d), longest lookup %0d cycles",

@@ -101,6 +101,7 @@ module tb;
   bit draining;
   bit head_due;
   int head_bypasses;
+  int head_port_bypasses[3];
   logic [47:0] last_data;
   logic last_stalled;
   logic [1:0] stat_kind_q[$];
@@ -280,7 +281,10 @@ module tb;
       end
 
       for (int p = 0; p < 3; p++) begin
-        if (res_valid[p] && res_slot[p] == 7'(rsp_seq % SLOTS) && !m_rsp_tvalid) head_due = 1'b1;
+        if (res_valid[p] && res_slot[p] == 7'(rsp_seq % SLOTS) && !m_rsp_tvalid) begin
+          head_due = 1'b1;
+          head_port_bypasses[p]++;
+        end
       end
 
       m_rsp_tready = draining || ($urandom_range(99) < ready_pct);
@@ -309,6 +313,7 @@ module tb;
     last_stalled = 1'b0;
     head_due = 1'b0;
     head_bypasses = 0;
+    head_port_bypasses = '{0, 0, 0};
     for (int i = 0; i < SLOTS; i++) m_state[i] = S_FREE;
     req_rob_alloc_valid = 1'b0;
     for (int p = 0; p < 3; p++) res_valid[p] = 1'b0;
@@ -396,6 +401,12 @@ module tb;
     if (kinds_seen[0] == 0 || kinds_seen[1] == 0 || kinds_seen[2] == 0)
       fail("a result kind was never seen");
     if (head_bypasses == 0) fail("no head result arrived at an empty output");
+    // the filter stage's port and both lane ports reach the output in one cycle
+    for (int p = 0; p < 3; p++) begin
+      if (head_port_bypasses[p] == 0) fail($sformatf("port %0d never delivered a head result", p));
+    end
+    $display("head results forwarded in one cycle: bf %0d, lane 0 %0d, lane 1 %0d",
+             head_port_bypasses[0], head_port_bypasses[1], head_port_bypasses[2]);
 
     if (errors == 0) begin
       $display("tb_rob: %0d responses checked", checked + responses);
