@@ -5,6 +5,7 @@ module jl_prb_formal #(
     input logic clk,
     input logic rst_n,
 
+    input logic [ 6:0] head,
     input logic        lkp_valid,
     input logic [ 6:0] lkp_slot,
     input logic        lkp_family,
@@ -36,9 +37,9 @@ module jl_prb_formal #(
   logic         init_done;
   logic         eng_done;
 
-  // The reorder head stays at slot 0 and lookups arrive in increasing slot
-  // order, which no bounded run can wrap. The seed is the reset value,
-  // because a symbolic seed makes every hash bit a product of two unknowns.
+  // The reorder head is a free input, since it only steers age order, and
+  // a lookup may take any free slot. The seed is the reset value, because a
+  // symbolic seed makes every hash bit a product of two unknowns.
   jl_prb #(
       .HT_BUCKET_AW(AW)
   ) dut (
@@ -53,7 +54,7 @@ module jl_prb_formal #(
       .bf_prb_short_valid (lkp_short_valid),
       .bf_prb_short_len   (lkp_short_len),
       .bf_prb_short_nh    (lkp_short_nh),
-      .rob_prb_head       (7'd0),
+      .rob_prb_head       (head),
       .prb_rob0_valid     (res0_valid),
       .prb_rob0_slot      (res0_slot),
       .prb_rob0_kind      (),
@@ -94,7 +95,6 @@ module jl_prb_formal #(
 
   // slots holding a lookup
   logic [SLOTS-1:0] busy_q;
-  logic [      7:0] next_slot_q;
   logic             eng_req_q;
   logic             eng_init_q;
   logic [     95:0] eng_fields_q;
@@ -103,15 +103,11 @@ module jl_prb_formal #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q      <= '0;
-      next_slot_q <= '0;
-      eng_req_q   <= 1'b0;
-      eng_init_q  <= 1'b0;
+      busy_q     <= '0;
+      eng_req_q  <= 1'b0;
+      eng_init_q <= 1'b0;
     end else begin
-      if (lkp_valid) begin
-        busy_q[lkp_slot] <= 1'b1;
-        next_slot_q      <= 8'(lkp_slot) + 8'd1;
-      end
+      if (lkp_valid) busy_q[lkp_slot] <= 1'b1;
       if (res0_valid) busy_q[res0_slot] <= 1'b0;
       if (res1_valid) busy_q[res1_slot] <= 1'b0;
       eng_req_q  <= eng_req && !eng_done;
@@ -129,7 +125,7 @@ module jl_prb_formal #(
   always @(*) begin
     if (!rst_n) assume (!lkp_valid && !eng_req && !eng_init_req);
     if (lkp_valid) begin
-      assume (8'(lkp_slot) >= next_slot_q && !busy_q[lkp_slot] && lkp_pos != '0);
+      assume (!busy_q[lkp_slot] && lkp_pos != '0);
       assume (lkp_family || lkp_pos[47:16] == '0);
     end
     if (eng_req_q) assume (eng_req && eng_fields == eng_fields_q);
@@ -162,6 +158,168 @@ module jl_prb_formal #(
   wire [7:0] bank_l1 = dut.prb_bank_l1;
   wire [7:0] bank_eng = dut.prb_bank_eng;
   wire       init_busy = dut.prb_init_busy;
+
+  // Helper invariants for the induction, tied to lane registers through
+  // hierarchical references. They are proved with the rest. Each stage of a
+  // lane that holds a lookup holds a busy slot of the lane's parity, no two
+  // stages hold the same slot, a slot in a stage is active and in flight
+  // (except in the hold register, whose slot has already ended), and the
+  // registered group winners of the pick are ready unless picked last cycle.
+  localparam int T_BANKS = 82 + 2 * AW;
+  localparam int T_SELA = 74 + 2 * AW;
+  localparam int T_SLOT = 169 + 2 * AW;
+  localparam int STAGES = 8;
+
+  logic [      63:0] lane_act      [2];
+  logic [      63:0] lane_infl     [2];
+  logic [      63:0] lane_s1       [2];
+  logic [      63:0] lane_last     [2];
+  logic [STAGES-1:0] lane_v        [2];
+  logic [       6:0] lane_slot     [2] [STAGES];
+  logic              lane_fb_v     [2];
+  logic              lane_fb_ret   [2];
+  logic              lane_spare_v  [2];
+  logic [       7:0] lane_spare_bk [2];
+  logic [       7:0] lane_spare_ba [2];
+  logic              lane_dec_v    [2];
+  logic [       7:0] lane_next_bk  [2];
+  logic [       7:0] lane_next_ba  [2];
+
+`define JL_LANE_TAP(L, U) \
+  assign lane_act[L] = dut.U.prb_active_q; \
+  assign lane_infl[L] = dut.U.prb_inflight_q; \
+  assign lane_s1[L] = dut.U.u_pick.prb_hi_s1 | dut.U.u_pick.prb_lo_s1; \
+  assign lane_last[L] = dut.U.u_pick.prb_last_q; \
+  assign lane_v[L] = {dut.U.prb_hold_v_q, dut.U.prb_fb_v_q || dut.U.prb_fb_ret_q, \
+      dut.U.prb_dec_v_q, dut.U.prb_rd_v_q, dut.U.prb_req_v_q, dut.U.prb_spare_v_q, \
+      dut.U.prb_key_v_s3, dut.U.prb_pick_v_s2}; \
+  assign lane_slot[L][0] = {dut.U.prb_pick_idx_s2, 1'(L)}; \
+  assign lane_slot[L][1] = dut.U.prb_key_slot_s3; \
+  assign lane_slot[L][2] = dut.U.prb_spare_q[T_SLOT+:7]; \
+  assign lane_slot[L][3] = dut.U.prb_req_q[T_SLOT+:7]; \
+  assign lane_slot[L][4] = dut.U.prb_rd_q[T_SLOT+:7]; \
+  assign lane_slot[L][5] = dut.U.prb_dec_q[T_SLOT+:7]; \
+  assign lane_slot[L][6] = dut.U.prb_fb_slot_q; \
+  assign lane_slot[L][7] = dut.U.prb_hold_slot_q; \
+  assign lane_fb_v[L] = dut.U.prb_fb_v_q; \
+  assign lane_fb_ret[L] = dut.U.prb_fb_ret_q; \
+  assign lane_spare_v[L] = dut.U.prb_spare_v_q; \
+  assign lane_spare_bk[L] = dut.U.prb_spare_q[T_BANKS+:8]; \
+  assign lane_spare_ba[L] = dut.U.prb_spare_q[T_SELA+:8]; \
+  assign lane_dec_v[L] = dut.U.prb_dec_v_q; \
+  assign lane_next_bk[L] = dut.U.prb_dec_next_q[T_BANKS+:8]; \
+  assign lane_next_ba[L] = dut.U.prb_dec_next_q[T_SELA+:8];
+
+  `JL_LANE_TAP(0, u_lane0)
+  `JL_LANE_TAP(1, u_lane1)
+
+  always @(*) begin
+    if (rst_n && started_q) begin
+      h_record_fields : assert (dut.prb_l0_slot == dut.u_lane0.prb_req_q[T_SLOT+:7] &&
+          dut.prb_l0_banks == dut.u_lane0.prb_req_q[T_BANKS+:8] &&
+          dut.prb_l0_banks_a == dut.u_lane0.prb_req_q[T_SELA+:8]);
+      for (int l = 0; l < 2; l++) begin
+        assert (!(lane_fb_v[l] && lane_fb_ret[l]));
+        assert (!(lane_v[l][7] && lane_v[l][6]));
+        assert (!lane_spare_v[l] || two_banks(lane_spare_bk[l], lane_spare_ba[l]));
+        assert (!lane_dec_v[l] || two_banks(lane_next_bk[l], lane_next_ba[l]));
+        assert ((lane_s1[l] & ~(lane_act[l] & ~lane_infl[l]) & ~lane_last[l]) == '0);
+        assert ((lane_last[l] & ~lane_infl[l]) == '0);
+        assert ((lane_infl[l] & ~lane_act[l]) == '0);
+        for (int i = 0; i < 64; i++) begin
+          assert (!lane_act[l][i] || busy_q[{i[5:0], 1'(l)}]);
+          assert (!busy_q[{i[5:0], 1'(l)}] || lane_act[l][i] ||
+              (lane_v[l][7] && lane_slot[l][7] == {i[5:0], 1'(l)}));
+        end
+        for (int i = 0; i < STAGES; i++) begin
+          if (lane_v[l][i]) begin
+            assert (lane_slot[l][i][0] == 1'(l));
+            assert (busy_q[lane_slot[l][i]]);
+            if (i < 7) begin
+              assert (lane_act[l][lane_slot[l][i][6:1]] &&
+                  lane_infl[l][lane_slot[l][i][6:1]]);
+            end else begin
+              assert (!lane_act[l][lane_slot[l][i][6:1]]);
+            end
+            for (int j = i + 1; j < STAGES; j++) begin
+              assert (!lane_v[l][j] || lane_slot[l][j] != lane_slot[l][i]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+
+  // the pick takes only ready slots, and a stage register that holds a
+  // lookup which does not leave keeps it
+  logic [63:0] lane_pick  [2];
+  logic        lane_bypass[2];
+  logic [ 3:0] lane_stay  [2];
+  logic [ 3:0] lane_stay_q[2];
+  logic [ 6:0] lane_keep_q[2] [4];
+
+`define JL_LANE_FLOW(L, U) \
+  assign lane_pick[L] = dut.U.prb_pick_onehot; \
+  assign lane_bypass[L] = dut.U.prb_bypass; \
+  assign lane_stay[L] = {dut.U.prb_req_v_q && !dut.U.gnt, \
+      dut.U.prb_spare_v_q && !dut.U.prb_load_spare, dut.U.prb_key_v_s3 && !dut.U.prb_key_move, \
+      dut.U.prb_pick_v_s2 && !dut.U.prb_pick_take};
+
+  `JL_LANE_FLOW(0, u_lane0)
+  `JL_LANE_FLOW(1, u_lane1)
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_stay_q[0] <= '0;
+      lane_stay_q[1] <= '0;
+    end else begin
+      lane_stay_q[0] <= lane_stay[0];
+      lane_stay_q[1] <= lane_stay[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_keep_q[l][0] <= lane_slot[l][0];
+      lane_keep_q[l][1] <= lane_slot[l][1];
+      lane_keep_q[l][2] <= lane_slot[l][2];
+      lane_keep_q[l][3] <= lane_slot[l][3];
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started_q) begin
+      a_pick_ready0 : assert ((lane_pick[0] & ~(lane_act[0] & ~lane_infl[0])) == '0);
+      a_pick_ready1 : assert ((lane_pick[1] & ~(lane_act[1] & ~lane_infl[1])) == '0);
+      a_bypass_alone0 : assert (!lane_bypass[0] || (!lane_v[0][0] && lane_pick[0] == '0 &&
+          (!lane_v[0][1] || dut.u_lane0.prb_key_move)));
+      a_bypass_alone1 : assert (!lane_bypass[1] || (!lane_v[1][0] && lane_pick[1] == '0 &&
+          (!lane_v[1][1] || dut.u_lane1.prb_key_move)));
+      for (int l = 0; l < 2; l++) begin
+        for (int i = 0; i < 4; i++) begin
+          // stage i of lane l kept its lookup (P2, K, spare, request)
+          assert (!lane_stay_q[l][i] || (lane_v[l][i] && lane_slot[l][i] == lane_keep_q[l][i]));
+        end
+      end
+    end
+  end
+
+  // engine port in flight: one access at a time, its request held
+  wire eng_flight_v1 = dut.u_eng.prb_v_s1;
+  wire eng_flight_v2 = dut.u_eng.prb_v_s2;
+  wire eng_flight_done = dut.u_eng.prb_done_q;
+
+  always @(*) begin
+    if (rst_n && started_q) begin
+      h_eng_one : assert (!(eng_flight_v1 && eng_flight_v2) && !(eng_flight_v1 && eng_flight_done)
+          && !(eng_flight_v2 && eng_flight_done));
+      h_eng_busy : assert (dut.u_eng.prb_busy_q == (eng_flight_v1 || eng_flight_v2 || eng_flight_done));
+      h_eng_held : assert (!(eng_flight_v1 || eng_flight_v2 || eng_flight_done) || eng_req_q);
+      h_init_held : assert (!(dut.u_eng.prb_init_q || dut.u_eng.prb_init_done_q) || eng_init_q);
+      h_init_once : assert (!(dut.u_eng.prb_init_q && dut.u_eng.prb_init_done_q));
+    end
+  end
 
   // properties
   always @(*) begin

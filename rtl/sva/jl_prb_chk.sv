@@ -354,3 +354,143 @@ bind jl_prb jl_prb_chk #(
     .eng_req            (prb_eng_req),
     .eng_gnt            (prb_eng_gnt)
 );
+
+// Checker of one probe lane: every stage that holds a lookup holds its own
+// slot, the pick takes only ready slots, and no stage register is loaded
+// while it holds a lookup that does not leave.
+module jl_prb_lane_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [63:0] active,
+    input logic [63:0] inflight,
+    input logic [63:0] pick_onehot,
+    input logic        bypass,
+
+    input logic       pick_v,
+    input logic       pick_take,
+    input logic [6:0] pick_slot,
+    input logic       key_v,
+    input logic       key_take,
+    input logic       key_move,
+    input logic [6:0] key_slot,
+    input logic       spare_v,
+    input logic       spare_load,
+    input logic [6:0] spare_slot,
+    input logic       req_v,
+    input logic       req_take,
+    input logic       gnt,
+    input logic [6:0] req_slot,
+    input logic       rd_v,
+    input logic [6:0] rd_slot,
+    input logic       dec_v,
+    input logic [6:0] dec_slot,
+    input logic       fb_v,
+    input logic       fb_ret,
+    input logic [6:0] fb_slot,
+    input logic       hold_v,
+    input logic [6:0] hold_slot
+);
+
+  localparam int STAGES = 8;
+
+  wire  [STAGES-1:0] stage_v = {hold_v, fb_v || fb_ret, dec_v, rd_v, req_v, spare_v, key_v, pick_v};
+  logic [       6:0] stage_slot[STAGES];
+
+  assign stage_slot[0] = pick_slot;
+  assign stage_slot[1] = key_slot;
+  assign stage_slot[2] = spare_slot;
+  assign stage_slot[3] = req_slot;
+  assign stage_slot[4] = rd_slot;
+  assign stage_slot[5] = dec_slot;
+  assign stage_slot[6] = fb_slot;
+  assign stage_slot[7] = hold_slot;
+
+  function automatic bit stages_apart(logic [STAGES-1:0] v, logic [6:0] slot[STAGES]);
+    for (int i = 0; i < STAGES; i++) begin
+      for (int j = i + 1; j < STAGES; j++) begin
+        if (v[i] && v[j] && slot[i] == slot[j]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit stages_in_flight(logic [STAGES-1:0] v, logic [6:0] slot[STAGES],
+                                          logic [63:0] act, logic [63:0] infl);
+    for (int i = 0; i < STAGES - 1; i++) begin
+      if (v[i] && !(act[slot[i][6:1]] && infl[slot[i][6:1]])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // one lookup, one place in the loop
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_onehot & ~(active & ~inflight)) == '0);
+  a_stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) stages_apart(stage_v, stage_slot));
+  a_stages_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) stages_in_flight(
+      stage_v, stage_slot, active, inflight
+  ));
+  a_hold_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_v |-> !active[hold_slot[6:1]]);
+
+  // no stage register is loaded over a lookup that stays
+  a_pick_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_v && !pick_take |=> pick_v && $stable(
+      pick_slot
+  ));
+  a_key_held :
+  assert property (@(posedge clk) disable iff (!rst_n) key_v && !key_move |=> key_v && $stable(
+      key_slot
+  ));
+  a_key_load :
+  assert property (@(posedge clk) disable iff (!rst_n) key_take |-> !key_v || key_move);
+  a_bypass_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !pick_v && pick_onehot == '0 && key_take);
+  a_spare_held :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_v && !spare_load |=> spare_v && $stable(
+      spare_slot
+  ));
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_v && !gnt |=> req_v && $stable(
+      req_slot
+  ));
+  a_req_take :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take == (!req_v || gnt));
+  a_result_regs :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hold_v && (fb_v || fb_ret)) && !(fb_v && fb_ret));
+
+endmodule
+
+bind jl_prb_lane jl_prb_lane_chk u_lane_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .active     (prb_active_q),
+    .inflight   (prb_inflight_q),
+    .pick_onehot(prb_pick_onehot),
+    .bypass     (prb_bypass),
+    .pick_v     (prb_pick_v_s2),
+    .pick_take  (prb_pick_take),
+    .pick_slot  ({prb_pick_idx_s2, LANE[0]}),
+    .key_v      (prb_key_v_s3),
+    .key_take   (prb_key_take),
+    .key_move   (prb_key_move),
+    .key_slot   (prb_key_slot_s3),
+    .spare_v    (prb_spare_v_q),
+    .spare_load (prb_load_spare),
+    .spare_slot (prb_spare_q[T_SLOT+:7]),
+    .req_v      (prb_req_v_q),
+    .req_take   (prb_req_take),
+    .gnt        (gnt),
+    .req_slot   (prb_req_q[T_SLOT+:7]),
+    .rd_v       (prb_rd_v_q),
+    .rd_slot    (prb_rd_q[T_SLOT+:7]),
+    .dec_v      (prb_dec_v_q),
+    .dec_slot   (prb_dec_q[T_SLOT+:7]),
+    .fb_v       (prb_fb_v_q),
+    .fb_ret     (prb_fb_ret_q),
+    .fb_slot    (prb_fb_slot_q),
+    .hold_v     (prb_hold_v_q),
+    .hold_slot  (prb_hold_slot_q)
+);
