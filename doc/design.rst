@@ -189,10 +189,36 @@ it.
      - 26
      - on arrival (valid, length and next hop of the short match)
 
-A slot is ready when it is active and not in flight. The pick is the one
-already described: in each group of eight the lowest ready slot at or above
-the head and the lowest overall, then the first such group, registered after
-each level.
+A slot is ready when it is active and not in flight. The pick works in two
+registered levels: level one finds, in each group of eight, the lowest ready
+slot at or above the head and the lowest overall; level two takes the first
+group with a winner at or above the head, else the first group with any
+winner, and fires that slot. The fired slot's ``inflight`` bit is set at the
+end of the cycle, but level one registered it as a winner again in that same
+cycle, so level two masks the slot it fired in the previous cycle. With that
+mask level two only ever fires a ready slot (checked by assertion and proved
+by ``formal/jl_prb``), and a lookup never has two places in the loop.
+
+Stage hand-over
+~~~~~~~~~~~~~~~
+
+The stages ahead of the request register move on registered valids, and
+none is loaded over a lookup that stays:
+
+- P2 moves on only when the key register can take its slot.
+- The key register moves on only when the spare is empty. Its key then goes
+  to the request register if that is free (and no retry takes it), and to
+  the spare otherwise. It can take a new key when it is empty or hands its
+  key on in that cycle.
+- The spare goes only into the request register, ahead of the key register.
+
+When the request register stays busy, the spare fills, then the key
+register and P2 hold and the pick does not fire (level two fires only when
+P2 can move). No lookup is dropped. The bypass loads the key register with
+an arriving lookup only in a cycle in which P2 is empty, level one holds no
+winner (so nothing fires), and the key register is empty or hands its key on.
+Otherwise the arrival waits in the ready set, which is always possible
+because every slot has its context.
 
 Probe record
 ~~~~~~~~~~~~
