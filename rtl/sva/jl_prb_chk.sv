@@ -365,6 +365,8 @@ module jl_prb_lane_chk (
     input logic [63:0] active,
     input logic [63:0] inflight,
     input logic [63:0] pick_onehot,
+    input logic [63:0] pick_winners,
+    input logic [63:0] pick_last,
     input logic        bypass,
 
     input logic       pick_v,
@@ -432,6 +434,13 @@ module jl_prb_lane_chk (
   assert property (@(posedge clk) disable iff (!rst_n) stages_in_flight(
       stage_v, stage_slot, active, inflight
   ));
+  a_winners_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick_winners & ~(active & ~inflight) & ~pick_last) == '0);
+  a_last_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_last & ~inflight) == '0);
+  a_flight_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (inflight & ~active) == '0);
   a_hold_ended :
   assert property (@(posedge clk) disable iff (!rst_n) hold_v |-> !active[hold_slot[6:1]]);
 
@@ -469,6 +478,8 @@ bind jl_prb_lane jl_prb_lane_chk u_lane_chk (
     .active     (prb_active_q),
     .inflight   (prb_inflight_q),
     .pick_onehot(prb_pick_onehot),
+    .pick_winners(u_pick.prb_hi_s1 | u_pick.prb_lo_s1),
+    .pick_last  (u_pick.prb_last_q),
     .bypass     (prb_bypass),
     .pick_v     (prb_pick_v_s2),
     .pick_take  (prb_pick_take),
