@@ -25,7 +25,8 @@ module jl_rob_chk (
     input wire [127:0] rob_alloc_q,
     input wire [127:0] rob_pending_q,
     input wire [127:0] rob_head_onehot_q,
-    input wire         rob_take
+    input wire         rob_take,
+    input wire         rob_head_arrive
 );
 
   localparam [1:0] KIND_ERROR = 2'd2;
@@ -111,6 +112,10 @@ module jl_rob_chk (
   a_rsp_default_len :
   assert property (@(posedge clk) disable iff (!rst_n) m_rsp_tvalid && !m_rsp_tdata[43] |-> m_rsp_tdata[42:36] == '0);
 
+  // a head result that finds the output empty leaves in the next cycle
+  a_head_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_head_arrive && !m_rsp_tvalid |=> m_rsp_tvalid);
+
   // credits
   a_free_per_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) rob_req_free_valid |-> rsp_owed_q != '0);
@@ -186,5 +191,6 @@ bind jl_rob jl_rob_chk u_rob_chk (
     .rob_alloc_q         (rob_alloc_q),
     .rob_pending_q       (rob_pending_q),
     .rob_head_onehot_q   (rob_head_onehot_q),
-    .rob_take            (rob_take)
+    .rob_take            (rob_take),
+    .rob_head_arrive     (rob_head_arrive)
 );
