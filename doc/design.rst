@@ -117,8 +117,8 @@ Probe loop
 ----------
 
 Each lane is a loop of stages around its bank request. A lookup enters the
-loop either straight from ``jl_bf`` (when the lane is idle) or through the
-age pick, probes its longest remaining positive length, and on a miss goes
+loop either straight from ``jl_bf`` (when the lane has nothing waiting for
+the pick) or through the age pick, probes its longest remaining positive length, and on a miss goes
 round again with the next length without passing the pick. Cycle numbers
 below count from the cycle in which ``bf_prb_valid`` is high.
 
@@ -224,19 +224,21 @@ Probe record
 ~~~~~~~~~~~~
 
 From the request register on, a probe carries its own record: slot, family,
-length, 65-bit marker, the prefix masked to the length, banks A and B (both
-as numbers and as one-hot masks), buckets A and B, ``rem`` (the positive
-lengths below this one) and the short match. The decision register holds
+length, the 65-bit marker (the prefix masked to the length, followed by the
+length's marker bit), banks A and B (both as numbers and as one-hot masks),
+buckets A and B, ``rem`` (the positive lengths below this one) and the short
+match. The decision register holds
 the same record again for the next length, complete with its hash, so a
 retry only copies it into the request register.
 
 Next length ahead
 ~~~~~~~~~~~~~~~~~
 
-The key of the next length depends only on ``rem`` and the masked prefix,
-both in the request register. While the request waits for its grant, a
-log-depth prefix OR over ``rem`` finds the next length, masks the prefix to
-it and takes it out of ``rem``. The read stage registers this key on the
+The key of the next length depends only on ``rem`` and the marker, both in
+the request register. While the request waits for its grant, a log-depth
+prefix OR over ``rem`` finds the next length, masks the marker's prefix bits
+to it (which also drops the current length's marker bit, as it lies below
+the next length) and takes the length out of ``rem``. The read stage registers this key on the
 grant. In the read cycle a second H3 unit of the lane hashes it and the
 bank logic of the hash stage turns the hash into banks and buckets, and the
 decision register takes the finished request for the next length. It is

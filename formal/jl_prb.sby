@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 12
+cover: depth 14
 
 [engines]
 prove: smtbmc bitwuzla

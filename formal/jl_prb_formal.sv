@@ -351,6 +351,11 @@ module jl_prb_formal #(
       c_both_issue : cover (issue0 && issue1);
       c_result_while_busy : cover (res0_valid && $countones(busy_q) == 2);
       c_engine_read : cover (eng_done && !eng_write && busy_q != '0);
+      c_retry : cover (dut.u_lane0.prb_retry_load);
+      c_return : cover (dut.u_lane0.prb_fast_ret);
+      c_fallback : cover (dut.u_lane1.prb_fb_v_q);
+      c_hold : cover (dut.u_lane0.prb_hold_v_q);
+      c_spare_full : cover (dut.u_lane0.prb_spare_v_q && dut.u_lane0.prb_key_v_s3);
     end
   end
 
