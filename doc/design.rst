@@ -237,11 +237,12 @@ Next length ahead
 The key of the next length depends only on ``rem`` and the marker, both in
 the request register. While the request waits for its grant, a log-depth
 prefix OR over ``rem`` finds the next length, masks the marker's prefix bits
-to it (which also drops the current length's marker bit, as it lies below
-the next length) and takes the length out of ``rem``. The read stage registers this key on the
-grant. In the read cycle a second H3 unit of the lane hashes it and the
-bank logic of the hash stage turns the hash into banks and buckets, and the
-decision register takes the finished request for the next length. It is
+to it (which also drops the current length's marker bit, as it lies past
+the next length's prefix) and takes the length out of ``rem``. The read
+stage registers this key on the grant. In the read cycle a second H3 unit
+of the lane hashes it and the bank logic of the hash stage turns the hash
+into banks and buckets, and the decision register takes the finished
+request for the next length. It is
 computed for every probe with lengths left and used only on a miss, so it
 costs no probe and no credit. A lookup never probes a length that
 longest-first order would not reach.
