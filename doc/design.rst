@@ -262,7 +262,10 @@ this order:
 A retry that finds the request register held by another lookup's ungranted
 request is not kept waiting. Its lookup returns to the ready set: the
 context gets ``rem`` with the next length still in it and ``top`` pointing
-at that length, and ``inflight`` is cleared. The lookup then comes back
+at that length, and ``inflight`` is cleared. The context is written for
+every miss with lengths left, whether the retry gets in or not, so only the
+``inflight`` bit waits for the lane's grant and the grant does not reach
+the context's write enables. The lookup then comes back
 through the pick, key and hash stages and reaches the request register
 four cycles later than a retry would.
 This happens only under bank contention.

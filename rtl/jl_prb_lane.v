@@ -672,10 +672,12 @@ module jl_prb_lane #(
     prb_arr_pos_q <= in_pos;
   end
 
-  // Context data is written on arrival and when a lookup leaves the loop
-  // without a result. An unclean probe writes it in its decision cycle in
-  // case the fall-back sends it back; a lookup that ends ignores it.
-  wire prb_ctx_ret = prb_fast_ret || prb_slow;
+  // Context data is written on arrival and for every probe that may send its
+  // lookup back to the ready set: a miss with lengths left, whether or not
+  // its retry gets the request register, and an unclean probe, whatever the
+  // fall-back decides. The write enables then do not wait for the grant, and
+  // a lookup that stays in the loop or ends ignores its context.
+  wire prb_ctx_ret = prb_retry_want || prb_slow;
 
   always @(posedge clk) begin
     if (in_valid) begin
