@@ -304,9 +304,10 @@ stage computes, side by side:
   parity of the 96 stored bits), and from it the clean bit: syndrome zero
   and parity even.
 
-The decision register takes the raw words, the eight match bits with the
-lowest matching entry as a one-hot, the eight clean bits and the eight
-syndromes.
+The decision register takes the raw words, the lowest matching entry as a
+one-hot, the eight clean bits and whether the probe has lengths left.
+Correction is left to the decision stage, because in the read cycle it
+would follow the syndrome and not fit beside it.
 
 When all eight entries are clean, each raw entry equals its corrected form
 and the decision is taken on the match bits:
@@ -325,9 +326,10 @@ Syndrome fall-back
 ~~~~~~~~~~~~~~~~~~
 
 When any of the eight entries is not clean the raw decision is not used.
-In the same decision cycle the lane corrects the eight entries from the
-registered syndromes, compares them again and registers the outcome in the
-fall-back register, which drives the result port in the next cycle. The
+In the same decision cycle the lane decodes the eight registered raw
+entries again (syndrome, correction, uncorrectable flag), compares the
+corrected entries and registers the outcome in the fall-back register,
+which drives the result port in the next cycle. The
 lookup thus pays one cycle.
 
 .. list-table::
@@ -441,8 +443,8 @@ levels of simple gates plus register overhead fits. The longest stages:
   and slot flags add about 7. The next hop path is an 8-way AND-OR, the
   kind select and the merge, about 10 levels. The retry load waits for the
   lane's grant (the request register must be free), about 13 levels to the
-  request mux. The fall-back correction (syndrome decode, flip, compare)
-  is about 13 levels and ends in the fall-back register.
+  request mux. The fall-back decode (syndrome, flip, compare) is about 20
+  levels and ends in the fall-back register, which has the whole cycle.
 
 The full-size synthesis of ``jl_prb`` in "Latency and timing as built" checks
 these counts.

@@ -50,7 +50,7 @@ module jl_prb_lane #(
     output wire [47:0] end_rem,
     output wire        miss,
 
-    // correction report of the decision stage, entries 0-3 bucket A, 4-7 bucket B
+    // correction report of the fall-back stage, entries 0-3 bucket A, 4-7 bucket B
     output wire                    ecc_valid,
     output wire [             7:0] ecc_corr,
     output wire [             7:0] ecc_uncorr,
@@ -383,15 +383,12 @@ module jl_prb_lane #(
     end
   end
 
-  // bucket words, raw compare and correction
-  wire [              ENTRIES-1:0] prb_rd_first;
-  wire                             prb_rd_hit;
-  wire [              ENTRIES-1:0] prb_rd_clean;
-  wire [ ENTRIES*JL_HT_DATA_W-1:0] prb_rd_fix;
-  wire [              ENTRIES-1:0] prb_rd_corr;
-  wire [              ENTRIES-1:0] prb_rd_uncorr;
-  wire [            ENTRIES*8-1:0] prb_rd_syn;
-  wire [          JL_HT_BANKS-1:0] prb_rd_sel_a = prb_rd_q[T_SELA+:JL_HT_BANKS];
+  // bucket words, raw compare and syndrome check
+  wire [               ENTRIES-1:0] prb_rd_first;
+  wire                              prb_rd_hit;
+  wire [               ENTRIES-1:0] prb_rd_clean;
+  wire [ENTRIES*JL_HT_ENTRY_W-1:0] prb_rd_words;
+  wire [           JL_HT_BANKS-1:0] prb_rd_sel_a = prb_rd_q[T_SELA+:JL_HT_BANKS];
 
   jl_prb_read u_read (
       .rd_data    (rd_data),
@@ -402,10 +399,7 @@ module jl_prb_lane #(
       .match_first(prb_rd_first),
       .hit        (prb_rd_hit),
       .clean      (prb_rd_clean),
-      .fix_data   (prb_rd_fix),
-      .fix_corr   (prb_rd_corr),
-      .fix_uncorr (prb_rd_uncorr),
-      .fix_syn    (prb_rd_syn)
+      .words      (prb_rd_words)
   );
 
   // hash of the next length
@@ -441,11 +435,9 @@ module jl_prb_lane #(
   reg [TOP_W-1:0] prb_dec_next_top_q;
   reg [ENTRIES-1:0] prb_dec_first_q;
   reg prb_dec_hit_q;
+  reg prb_dec_more_q;
   reg [ENTRIES-1:0] prb_dec_clean_q;
-  reg [ENTRIES*JL_HT_DATA_W-1:0] prb_dec_fix_q;
-  reg [ENTRIES-1:0] prb_dec_corr_q;
-  reg [ENTRIES-1:0] prb_dec_uncorr_q;
-  reg [ENTRIES*8-1:0] prb_dec_syn_q;
+  reg [ENTRIES*JL_HT_ENTRY_W-1:0] prb_dec_raw_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,17 +469,15 @@ module jl_prb_lane #(
       prb_dec_next_top_q <= prb_rd_next_top_q;
       prb_dec_first_q <= prb_rd_first;
       prb_dec_hit_q <= prb_rd_hit;
+      prb_dec_more_q <= |prb_rd_q[T_REM+:JL_NLONG];
       prb_dec_clean_q <= prb_rd_clean;
-      prb_dec_fix_q <= prb_rd_fix;
-      prb_dec_corr_q <= prb_rd_corr;
-      prb_dec_uncorr_q <= prb_rd_uncorr;
-      prb_dec_syn_q <= prb_rd_syn;
+      prb_dec_raw_q <= prb_rd_words;
     end
   end
 
   // fast decision on the raw compare
   wire [JL_SLOT_W-1:0] prb_dec_slot = prb_dec_q[T_SLOT+:JL_SLOT_W];
-  wire prb_dec_more = |prb_dec_q[T_REM+:JL_NLONG];
+  wire prb_dec_more = prb_dec_more_q;
   wire prb_dec_short = prb_dec_q[T_SV];
   wire prb_dec_all_clean = &prb_dec_clean_q;
   wire prb_fast = prb_dec_v_q && prb_dec_all_clean;
@@ -505,7 +495,7 @@ module jl_prb_lane #(
     prb_fast_nh = {JL_NH_W{1'b0}};
     for (entry_i = 0; entry_i < ENTRIES; entry_i = entry_i + 1) begin
       prb_fast_nh = prb_fast_nh | ({JL_NH_W{prb_dec_first_q[entry_i]}} &
-          prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_NH_LSB+:JL_NH_W]);
+          prb_dec_raw_q[entry_i*JL_HT_ENTRY_W+JL_HE_NH_LSB+:JL_NH_W]);
     end
   end
 
@@ -515,7 +505,29 @@ module jl_prb_lane #(
   wire [JL_LEN_W-1:0] prb_fast_len = prb_dec_hit_q ? prb_dec_q[T_LEN+:JL_LEN_W] :
       {{(JL_LEN_W - JL_SLEN_W) {1'b0}}, prb_dec_q[T_SLEN+:JL_SLEN_W]};
 
-  // fall-back compare on the corrected entries
+  // fall-back: correction and compare of the corrected entries
+  wire [ENTRIES*JL_HT_DATA_W-1:0] prb_dec_fix;
+  wire [ENTRIES-1:0] prb_dec_corr;
+  wire [ENTRIES-1:0] prb_dec_uncorr;
+  wire [ENTRIES*8-1:0] prb_dec_syn;
+
+  genvar entry_g;
+  generate
+    for (entry_g = 0; entry_g < ENTRIES; entry_g = entry_g + 1) begin : g_fix
+      jl_secded_dec #(
+          .K (JL_HT_DATA_W),
+          .CW(JL_HT_CHECK_W)
+      ) u_dec (
+          .data_in      (prb_dec_raw_q[entry_g*JL_HT_ENTRY_W+:JL_HT_DATA_W]),
+          .check_in     (prb_dec_raw_q[entry_g*JL_HT_ENTRY_W+JL_HT_DATA_W+:JL_HT_CHECK_W]),
+          .data_out     (prb_dec_fix[entry_g*JL_HT_DATA_W+:JL_HT_DATA_W]),
+          .corrected    (prb_dec_corr[entry_g]),
+          .uncorrectable(prb_dec_uncorr[entry_g]),
+          .syndrome     (prb_dec_syn[entry_g*8+:8])
+      );
+    end
+  endgenerate
+
   wire [JL_HE_MARK_W-1:0] prb_dec_marker = prb_dec_q[T_MARK+:JL_HE_MARK_W];
   wire prb_dec_fam = prb_dec_q[T_FAM];
   reg [ENTRIES-1:0] prb_fix_match;
@@ -524,18 +536,18 @@ module jl_prb_lane #(
   always @(*) begin
     prb_fix_nh = {JL_NH_W{1'b0}};
     for (entry_i = ENTRIES - 1; entry_i >= 0; entry_i = entry_i - 1) begin
-      prb_fix_match[entry_i] = prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_VALID_BIT] &&
-          (prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_FAM_BIT] == prb_dec_fam) &&
-          (prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_MARK_LSB+:JL_HE_MARK_W] == prb_dec_marker) &&
-          !prb_dec_uncorr_q[entry_i];
+      prb_fix_match[entry_i] = prb_dec_fix[entry_i*JL_HT_DATA_W+JL_HE_VALID_BIT] &&
+          (prb_dec_fix[entry_i*JL_HT_DATA_W+JL_HE_FAM_BIT] == prb_dec_fam) &&
+          (prb_dec_fix[entry_i*JL_HT_DATA_W+JL_HE_MARK_LSB+:JL_HE_MARK_W] == prb_dec_marker) &&
+          !prb_dec_uncorr[entry_i];
       if (prb_fix_match[entry_i]) begin
-        prb_fix_nh = prb_dec_fix_q[entry_i*JL_HT_DATA_W+JL_HE_NH_LSB+:JL_NH_W];
+        prb_fix_nh = prb_dec_fix[entry_i*JL_HT_DATA_W+JL_HE_NH_LSB+:JL_NH_W];
       end
     end
   end
 
   wire prb_fix_hit = |prb_fix_match;
-  wire prb_fix_err = |prb_dec_uncorr_q;
+  wire prb_fix_err = |prb_dec_uncorr;
   wire prb_slow_end = prb_slow && (prb_fix_hit || prb_fix_err || !prb_dec_more);
   wire prb_slow_ret = prb_slow && !prb_slow_end;
 
@@ -547,21 +559,38 @@ module jl_prb_lane #(
   reg [JL_NH_W-1:0] prb_fb_nh_q;
   reg [JL_LEN_W-1:0] prb_fb_len_q;
   reg [JL_NLONG-1:0] prb_fb_rem_q;
+  reg prb_fb_ecc_q;
+  reg [ENTRIES-1:0] prb_fb_corr_q;
+  reg [ENTRIES-1:0] prb_fb_uncorr_q;
+  reg [ENTRIES*8-1:0] prb_fb_syn_q;
+  reg [JL_HT_BANK_W-1:0] prb_fb_bank_a_q;
+  reg [JL_HT_BANK_W-1:0] prb_fb_bank_b_q;
+  reg [AW-1:0] prb_fb_bkt_a_q;
+  reg [AW-1:0] prb_fb_bkt_b_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prb_fb_v_q   <= 1'b0;
       prb_fb_ret_q <= 1'b0;
+      prb_fb_ecc_q <= 1'b0;
     end else begin
       prb_fb_v_q   <= prb_slow_end;
       prb_fb_ret_q <= prb_slow_ret;
+      prb_fb_ecc_q <= prb_slow;
     end
   end
 
   always @(posedge clk) begin
     if (prb_slow) begin
-      prb_fb_slot_q <= prb_dec_slot;
-      prb_fb_rem_q  <= prb_dec_q[T_REM+:JL_NLONG];
+      prb_fb_slot_q   <= prb_dec_slot;
+      prb_fb_rem_q    <= prb_dec_q[T_REM+:JL_NLONG];
+      prb_fb_corr_q   <= prb_dec_corr;
+      prb_fb_uncorr_q <= prb_dec_uncorr;
+      prb_fb_syn_q    <= prb_dec_syn;
+      prb_fb_bank_a_q <= prb_dec_q[T_BANKA+:JL_HT_BANK_W];
+      prb_fb_bank_b_q <= prb_dec_q[T_BANKB+:JL_HT_BANK_W];
+      prb_fb_bkt_a_q  <= prb_dec_q[T_BKTA+:AW];
+      prb_fb_bkt_b_q  <= prb_dec_q[T_BKTB+:AW];
       if (prb_fix_hit) begin
         prb_fb_kind_q <= JL_KIND_MATCH;
         prb_fb_nh_q   <= prb_fix_nh;
@@ -616,14 +645,16 @@ module jl_prb_lane #(
       prb_fast_end ? prb_dec_q[T_REM+:JL_NLONG] : {JL_NLONG{1'b0}};
   assign miss = prb_dec_v_q && (prb_dec_all_clean ? !prb_dec_hit_q : !prb_fix_hit);
 
-  assign ecc_valid = prb_dec_v_q;
-  assign ecc_corr = prb_dec_corr_q;
-  assign ecc_uncorr = prb_dec_uncorr_q;
-  assign ecc_syn = prb_dec_syn_q;
-  assign ecc_bank_a = prb_dec_q[T_BANKA+:JL_HT_BANK_W];
-  assign ecc_bank_b = prb_dec_q[T_BANKB+:JL_HT_BANK_W];
-  assign ecc_bucket_a = prb_dec_q[T_BKTA+:AW];
-  assign ecc_bucket_b = prb_dec_q[T_BKTB+:AW];
+  // Only an unclean probe can have a corrected or uncorrectable entry, so
+  // the report comes from the fall-back registers.
+  assign ecc_valid = prb_fb_ecc_q;
+  assign ecc_corr = prb_fb_corr_q;
+  assign ecc_uncorr = prb_fb_uncorr_q;
+  assign ecc_syn = prb_fb_syn_q;
+  assign ecc_bank_a = prb_fb_bank_a_q;
+  assign ecc_bank_b = prb_fb_bank_b_q;
+  assign ecc_bucket_a = prb_fb_bkt_a_q;
+  assign ecc_bucket_b = prb_fb_bkt_b_q;
 
   // context flags
   wire [IDX_W-1:0] prb_dec_idx = prb_dec_slot[JL_SLOT_W-1:1];

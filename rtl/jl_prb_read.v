@@ -1,8 +1,8 @@
 // Read cycle of a probe: the four ways of bank A and of bank B are selected
 // from the way RAM outputs, compared raw with the probe's family and marker,
-// and decoded by SECDED, side by side. The raw match is trusted only when
-// every entry is clean (syndrome zero, parity even), which the decision
-// stage checks.
+// and checked for a zero syndrome, side by side. The raw match is trusted
+// only when all eight entries are clean, which the decision stage checks;
+// correction waits for the decision stage.
 module jl_prb_read (
     input wire [3071:0] rd_data,
     input wire [   7:0] sel_a,
@@ -13,10 +13,7 @@ module jl_prb_read (
     output wire [  7:0] match_first,
     output wire         hit,
     output wire [  7:0] clean,
-    output wire [703:0] fix_data,
-    output wire [  7:0] fix_corr,
-    output wire [  7:0] fix_uncorr,
-    output wire [ 63:0] fix_syn
+    output wire [767:0] words
 );
 
   // shared constants, most unused here
@@ -71,25 +68,33 @@ module jl_prb_read (
   assign match_first = prb_match & ~prb_below;
   assign hit         = |prb_match;
 
-  // correction
+  assign words = prb_words;
+
+  // syndromes; only their zero test is used here
   genvar entry_g;
   generate
-    for (entry_g = 0; entry_g < ENTRIES; entry_g = entry_g + 1) begin : g_fix
+    for (entry_g = 0; entry_g < ENTRIES; entry_g = entry_g + 1) begin : g_syn
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [JL_HT_DATA_W-1:0] prb_fix_data;
+      wire                    prb_fix_corr;
+      wire                    prb_fix_uncorr;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [             7:0] prb_syn;
+
       jl_secded_dec #(
           .K (JL_HT_DATA_W),
           .CW(JL_HT_CHECK_W)
       ) u_dec (
           .data_in      (prb_words[entry_g*JL_HT_ENTRY_W+:JL_HT_DATA_W]),
           .check_in     (prb_words[entry_g*JL_HT_ENTRY_W+JL_HT_DATA_W+:JL_HT_CHECK_W]),
-          .data_out     (fix_data[entry_g*JL_HT_DATA_W+:JL_HT_DATA_W]),
-          .corrected    (fix_corr[entry_g]),
-          .uncorrectable(fix_uncorr[entry_g]),
-          .syndrome     (fix_syn[entry_g*8+:8])
+          .data_out     (prb_fix_data),
+          .corrected    (prb_fix_corr),
+          .uncorrectable(prb_fix_uncorr),
+          .syndrome     (prb_syn)
       );
 
-      // A single error flags the entry as corrected even when only a check bit
-      // or the parity bit is wrong, so clean is exactly neither flag.
-      assign clean[entry_g] = !fix_corr[entry_g] && !fix_uncorr[entry_g];
+      // syndrome zero and parity even
+      assign clean[entry_g] = (prb_syn == 8'd0);
     end
   endgenerate
 
