@@ -446,8 +446,10 @@ levels of simple gates plus register overhead fits. The longest stages:
   request mux. The fall-back decode (syndrome, flip, compare) is about 20
   levels and ends in the fall-back register, which has the whole cycle.
 
-The full-size synthesis of ``jl_prb`` in "Latency and timing as built" checks
-these counts.
+A full-size synthesis of ``jl_prb`` alone (see "Latency and timing as
+built") bears this out. Its estimate of the layout meets the clock with
+45 ps to spare, and its latest path is the read stage, from the read
+record to the clean bits.
 
 Unit boundaries
 ---------------
@@ -674,14 +676,23 @@ with buffering meets the clock. A layout has not confirmed this.
      - +74
      -
    * - ``jl_prb``
-     - +149
-     -
+     - -76
+     - key-register take to the pick's accept and the ``inflight`` bits,
+       through nets of 90 to 126 loads (alone, with its ports at the
+       constraint file's delays; with buffering the estimate meets the clock
+       with 45 ps to spare)
    * - ``jl_rob``
      - +348
      -
    * - ``jl_req``
      - +365
      -
+
+The ``jl_prb`` row comes from a synthesis of ``jl_prb`` alone with the
+synthesis script (``tools/``), the same libraries and the constraint file
+without its ``current_design`` line, so its ports carry the file's 500 ps
+input and output delays. ``make synth`` has not been rerun with the new
+probe loop, and the other rows are from before it.
 
 Resets and errors
 -----------------
