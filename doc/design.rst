@@ -242,10 +242,9 @@ the next length's prefix) and takes the length out of ``rem``. The read
 stage registers this key on the grant. In the read cycle a second H3 unit
 of the lane hashes it and the bank logic of the hash stage turns the hash
 into banks and buckets, and the decision register takes the finished
-request for the next length. It is
-computed for every probe with lengths left and used only on a miss, so it
-costs no probe and no credit. A lookup never probes a length that
-longest-first order would not reach.
+request for the next length. It is computed for every probe with lengths
+left and used only on a miss, so it costs no probe and no credit. A lookup
+never probes a length that longest-first order would not reach.
 
 Request and retry
 ~~~~~~~~~~~~~~~~~
