@@ -72,9 +72,9 @@ module jl_prb_hash #(
   endfunction
 
   // key and hash
-  wire [    JL_LEN_W-1:0] prb_len = f_len(first);
-  wire [    JL_KEY_W-1:0] prb_key = {fam, prb_len, pfx};
-  wire [      HASH_W-1:0] prb_hash;
+  wire [JL_LEN_W-1:0] prb_len = f_len(first);
+  wire [JL_KEY_W-1:0] prb_key = {fam, prb_len, pfx};
+  wire [  HASH_W-1:0] prb_hash;
 
   jl_h3 #(
       .KEY_W(JL_KEY_W),

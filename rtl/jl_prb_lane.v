@@ -340,13 +340,13 @@ module jl_prb_lane #(
     end
   end
 
-  assign req_valid    = prb_req_v_q;
-  assign req_banks    = prb_req_q[T_BANKS+:JL_HT_BANKS];
-  assign req_banks_a  = prb_req_q[T_SELA+:JL_HT_BANKS];
-  assign req_take     = prb_req_take;
+  assign req_valid = prb_req_v_q;
+  assign req_banks = prb_req_q[T_BANKS+:JL_HT_BANKS];
+  assign req_banks_a = prb_req_q[T_SELA+:JL_HT_BANKS];
+  assign req_take = prb_req_take;
   assign next_slot    = prb_retry_want ? prb_retry_tail[T_SLOT+:JL_SLOT_W] :
       prb_spare_v_q ? prb_spare_q[T_SLOT+:JL_SLOT_W] : prb_key_slot_s3;
-  assign req_slot     = prb_req_q[T_SLOT+:JL_SLOT_W];
+  assign req_slot = prb_req_q[T_SLOT+:JL_SLOT_W];
   assign req_bucket_a = prb_req_q[T_BKTA+:AW];
   assign req_bucket_b = prb_req_q[T_BKTB+:AW];
 
@@ -354,8 +354,9 @@ module jl_prb_lane #(
   wire [JL_NLONG-1:0] prb_req_rem = prb_req_q[T_REM+:JL_NLONG];
   wire [JL_NLONG-1:0] prb_req_above = f_above(prb_req_rem);
   wire [JL_NLONG-1:0] prb_req_next = prb_req_rem & ~prb_req_above;
-  wire [JL_PFX_W-1:0] prb_req_next_pfx = prb_req_q[T_MARK+1+:JL_PFX_W] &
-      f_keep_above(prb_req_above);
+  wire [JL_PFX_W-1:0] prb_req_next_pfx = prb_req_q[T_MARK+1+:JL_PFX_W] & f_keep_above(
+      prb_req_above
+  );
 
   // read in flight, with the next key
   reg [T_W-1:0] prb_rd_q;
@@ -384,11 +385,11 @@ module jl_prb_lane #(
   end
 
   // bucket words, raw compare and syndrome check
-  wire [               ENTRIES-1:0] prb_rd_first;
-  wire                              prb_rd_hit;
-  wire [               ENTRIES-1:0] prb_rd_clean;
+  wire [              ENTRIES-1:0] prb_rd_first;
+  wire                             prb_rd_hit;
+  wire [              ENTRIES-1:0] prb_rd_clean;
   wire [ENTRIES*JL_HT_ENTRY_W-1:0] prb_rd_words;
-  wire [           JL_HT_BANKS-1:0] prb_rd_sel_a = prb_rd_q[T_SELA+:JL_HT_BANKS];
+  wire [          JL_HT_BANKS-1:0] prb_rd_sel_a = prb_rd_q[T_SELA+:JL_HT_BANKS];
 
   jl_prb_read u_read (
       .rd_data    (rd_data),

@@ -68,7 +68,7 @@ module jl_prb_read (
   assign match_first = prb_match & ~prb_below;
   assign hit         = |prb_match;
 
-  assign words = prb_words;
+  assign words       = prb_words;
 
   // syndromes; only their zero test is used here
   genvar entry_g;
