@@ -630,10 +630,14 @@ Latency and timing as built
 
 An unloaded lookup with one probe takes 14 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
-lookup adds 3 cycles. A lookup with no positive length leaves ``jl_bf`` for
-``jl_rob`` at the point where it would otherwise reach ``jl_prb`` and takes
-10 cycles. The probe and release rows are checked cycle by cycle by the unit
-testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``).
+lookup adds 3 cycles. The probe and release rows are checked cycle by cycle
+by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``);
+the total is their sum with the front end and a filter stage of 5 cycles.
+With the filter stage of 7 cycles an unloaded one-probe lookup was measured
+at 16 cycles in a top-level run of ``t_smoke``. A lookup with no positive
+length spends one cycle in ``jl_rob`` after ``bf_rob_valid``, and was
+measured at 9 cycles in the same run. It leaves ``jl_bf`` before the point
+at which a lookup with positive lengths reaches ``jl_prb``.
 
 .. list-table::
    :header-rows: 1
