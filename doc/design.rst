@@ -122,8 +122,8 @@ Probe loop
 ----------
 
 Each lane is a loop of stages around its bank request. A lookup enters the
-loop either straight from ``jl_bf`` (when the lane is idle) or through the
-age pick, probes its longest remaining positive length, and on a miss goes
+loop either straight from ``jl_bf`` (when the lane has nothing waiting for
+the pick) or through the age pick, probes its longest remaining positive length, and on a miss goes
 round again with the next length without passing the pick. Cycle numbers
 below count from the cycle in which ``bf_prb_valid`` is high.
 
@@ -194,34 +194,62 @@ it.
      - 26
      - on arrival (valid, length and next hop of the short match)
 
-A slot is ready when it is active and not in flight. The pick is the one
-already described: in each group of eight the lowest ready slot at or above
-the head and the lowest overall, then the first such group, registered after
-each level.
+A slot is ready when it is active and not in flight. The pick works in two
+registered levels: level one finds, in each group of eight, the lowest ready
+slot at or above the head and the lowest overall; level two takes the first
+group with a winner at or above the head, else the first group with any
+winner, and fires that slot. The fired slot's ``inflight`` bit is set at the
+end of the cycle, but level one registered it as a winner again in that same
+cycle, so level two masks the slot it fired in the previous cycle. With that
+mask level two only ever fires a ready slot (checked by assertion and proved
+by ``formal/jl_prb``), and a lookup never has two places in the loop.
+
+Stage hand-over
+~~~~~~~~~~~~~~~
+
+The stages ahead of the request register move on registered valids, and
+none is loaded over a lookup that stays:
+
+- P2 moves on only when the key register can take its slot.
+- The key register moves on only when the spare is empty. Its key then goes
+  to the request register if that is free (and no retry takes it), and to
+  the spare otherwise. It can take a new key when it is empty or hands its
+  key on in that cycle.
+- The spare goes only into the request register, ahead of the key register.
+
+When the request register stays busy, the spare fills, then the key
+register and P2 hold and the pick does not fire (level two fires only when
+P2 can move). No lookup is dropped. The bypass loads the key register with
+an arriving lookup only in a cycle in which P2 is empty, level one holds no
+winner (so nothing fires), and the key register is empty or hands its key on.
+Otherwise the arrival waits in the ready set, which is always possible
+because every slot has its context.
 
 Probe record
 ~~~~~~~~~~~~
 
 From the request register on, a probe carries its own record: slot, family,
-length, 65-bit marker, the prefix masked to the length, banks A and B (both
-as numbers and as one-hot masks), buckets A and B, ``rem`` (the positive
-lengths below this one) and the short match. The decision register holds
+length, the 65-bit marker (the prefix masked to the length, followed by the
+length's marker bit), banks A and B (both as numbers and as one-hot masks),
+buckets A and B, ``rem`` (the positive lengths below this one) and the short
+match. The decision register holds
 the same record again for the next length, complete with its hash, so a
 retry only copies it into the request register.
 
 Next length ahead
 ~~~~~~~~~~~~~~~~~
 
-The key of the next length depends only on ``rem`` and the masked prefix,
-both in the request register. While the request waits for its grant, a
-log-depth prefix OR over ``rem`` finds the next length, masks the prefix to
-it and takes it out of ``rem``. The read stage registers this key on the
-grant. In the read cycle a second H3 unit of the lane hashes it and the
-bank logic of the hash stage turns the hash into banks and buckets, and the
-decision register takes the finished request for the next length. It is
-computed for every probe with lengths left and used only on a miss, so it
-costs no probe and no credit. A lookup never probes a length that
-longest-first order would not reach.
+The key of the next length depends only on ``rem`` and the marker, both in
+the request register. While the request waits for its grant, a log-depth
+prefix OR over ``rem`` finds the next length, masks the marker's prefix bits
+to it (which also drops the current length's marker bit, as it lies past
+the next length's prefix) and takes the length out of ``rem``. The read
+stage registers this key on the grant. In the read cycle a second H3 unit
+of the lane hashes it and the bank logic of the hash stage turns the hash
+into banks and buckets, and the decision register takes the finished
+request for the next length. It is computed for every probe with lengths
+left and used only on a miss, so it costs no probe and no credit. A lookup
+never probes a length that longest-first order would not reach.
 
 Request and retry
 ~~~~~~~~~~~~~~~~~
@@ -238,7 +266,10 @@ this order:
 A retry that finds the request register held by another lookup's ungranted
 request is not kept waiting. Its lookup returns to the ready set: the
 context gets ``rem`` with the next length still in it and ``top`` pointing
-at that length, and ``inflight`` is cleared. The lookup then comes back
+at that length, and ``inflight`` is cleared. The context is written for
+every miss with lengths left, whether the retry gets in or not, so only the
+``inflight`` bit waits for the lane's grant and the grant does not reach
+the context's write enables. The lookup then comes back
 through the pick, key and hash stages and reaches the request register
 four cycles later than a retry would.
 This happens only under bank contention.
@@ -277,9 +308,10 @@ stage computes, side by side:
   parity of the 96 stored bits), and from it the clean bit: syndrome zero
   and parity even.
 
-The decision register takes the raw words, the eight match bits with the
-lowest matching entry as a one-hot, the eight clean bits and the eight
-syndromes.
+The decision register takes the raw words, the lowest matching entry as a
+one-hot, the eight clean bits and whether the probe has lengths left.
+Correction is left to the decision stage, because in the read cycle it
+would follow the syndrome and not fit beside it.
 
 When all eight entries are clean, each raw entry equals its corrected form
 and the decision is taken on the match bits:
@@ -298,9 +330,10 @@ Syndrome fall-back
 ~~~~~~~~~~~~~~~~~~
 
 When any of the eight entries is not clean the raw decision is not used.
-In the same decision cycle the lane corrects the eight entries from the
-registered syndromes, compares them again and registers the outcome in the
-fall-back register, which drives the result port in the next cycle. The
+In the same decision cycle the lane decodes the eight registered raw
+entries again (syndrome, correction, uncorrectable flag), compares the
+corrected entries and registers the outcome in the fall-back register,
+which drives the result port in the next cycle. The
 lookup thus pays one cycle.
 
 .. list-table::
@@ -414,11 +447,13 @@ levels of simple gates plus register overhead fits. The longest stages:
   and slot flags add about 7. The next hop path is an 8-way AND-OR, the
   kind select and the merge, about 10 levels. The retry load waits for the
   lane's grant (the request register must be free), about 13 levels to the
-  request mux. The fall-back correction (syndrome decode, flip, compare)
-  is about 13 levels and ends in the fall-back register.
+  request mux. The fall-back decode (syndrome, flip, compare) is about 20
+  levels and ends in the fall-back register, which has the whole cycle.
 
-The full-size synthesis of ``jl_prb`` in "Latency and timing as built" checks
-these counts.
+A full-size synthesis of ``jl_prb`` alone (see "Latency and timing as
+built") bears this out. Its estimate of the layout meets the clock with
+45 ps to spare, and its latest path is the read stage, from the read
+record to the clean bits.
 
 Unit boundaries
 ---------------
@@ -1051,10 +1086,14 @@ Latency and timing as built
 
 An unloaded lookup with one probe takes 14 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
-lookup adds 3 cycles. A lookup with no positive length leaves ``jl_bf`` for
-``jl_rob`` at the point where it would otherwise reach ``jl_prb`` and takes
-10 cycles. The probe and release rows are checked cycle by cycle by the unit
-testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``).
+lookup adds 3 cycles. The probe and release rows are checked cycle by cycle
+by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``);
+the total is their sum with the front end and a filter stage of 5 cycles.
+With the filter stage of 7 cycles an unloaded one-probe lookup was measured
+at 16 cycles in a top-level run of ``t_smoke``. A lookup with no positive
+length spends one cycle in ``jl_rob`` after ``bf_rob_valid``, and was
+measured at 9 cycles in the same run. It leaves ``jl_bf`` before the point
+at which a lookup with positive lengths reaches ``jl_prb``.
 
 .. list-table::
    :header-rows: 1
@@ -1126,14 +1165,23 @@ with buffering meets the clock. A layout has not confirmed this.
      - +74
      -
    * - ``jl_prb``
-     - +149
-     -
+     - -76
+     - key-register take to the pick's accept and the ``inflight`` bits,
+       through nets of 90 to 126 loads (alone, with its ports at the
+       constraint file's delays; with buffering the estimate meets the clock
+       with 45 ps to spare)
    * - ``jl_rob``
      - +348
      -
    * - ``jl_req``
      - +365
      -
+
+The ``jl_prb`` row comes from a synthesis of ``jl_prb`` alone with the
+synthesis script (``tools/``), the same libraries and the constraint file
+without its ``current_design`` line, so its ports carry the file's 500 ps
+input and output delays. ``make synth`` has not been rerun with the new
+probe loop, and the other rows are from before it.
 
 Resets and errors
 -----------------
