@@ -10,11 +10,13 @@ rtl/jl_secded_dec.v
 rtl/jl_req.v
 rtl/jl_idx_lane.v
 rtl/jl_idx.v
+rtl/jl_bf_rank.v
+rtl/jl_bf_pack.v
 rtl/jl_bf_buf.v
 rtl/jl_bf_issue.v
-rtl/jl_bf_queue.v
-rtl/jl_bf_rank.v
+rtl/jl_bf_bank.v
 rtl/jl_bf_reasm.v
+rtl/jl_bf_perr.v
 rtl/jl_bf.v
 rtl/jl_prb_arb.v
 rtl/jl_prb_credit.v

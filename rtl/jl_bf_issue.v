@@ -1,11 +1,9 @@
-// Query expander. The two oldest lookups sit in a window (w0 older, w1
-// younger). Each cycle every bank takes up to two queries, w0 first, and a
-// query issues when its rank among its lookup's still-pending queries in
-// that bank is below the bank's grant. Ranks come precomputed from the input
-// stages, so the grant per query is a small compare, and the selected
-// queries are registered in a staging slot per bank and port before they
-// are written into the bank queues. Bank queue room is tracked here as a
-// credit count per bank.
+// Query issue. One lookup sits in the window with its eight slots. A slot
+// goes to port 0 or 1 of its bank by its rank among the pending slots of
+// that bank, and it issues when the bank has room for it. A lone slot left
+// over after a cycle moves to the spill register, which holds rank 0 of its
+// bank, so the next lookup can enter the window at once. Bank room is kept
+// here as a count per bank.
 module jl_bf_issue #(
     parameter BF_WORD_AW = 12,
     parameter RA_AW = 4
@@ -13,23 +11,20 @@ module jl_bf_issue #(
     input wire clk,
     input wire rst_n,
 
-    input  wire               in_valid,
-    input  wire [       47:0] in_mask,
-    input  wire [(48*53)-1:0] in_hash,
-    input  wire [ (48*6)-1:0] in_rank,
-    input  wire [ (32*6)-1:0] in_count,
-    input  wire               ra_ready,
-    input  wire [  RA_AW-1:0] ra_id,
-    output wire               in_take,
+    input  wire              in_valid,
+    input  wire [(8*53)-1:0] in_slot_hash,
+    input  wire [       7:0] in_slot_valid,
+    input  wire              ra_ready,
+    input  wire [ RA_AW-1:0] ra_id,
+    output wire              in_take,
 
-    input wire [(32*4)-1:0] bank_freed,
+    input wire [(32*2)-1:0] bank_freed,
 
-    output reg  [               63:0] stg_valid_q,
-    output reg  [(64*BF_WORD_AW)-1:0] stg_word_q,
-    output reg  [        (64*36)-1:0] stg_bits_q,
-    output reg  [     (64*RA_AW)-1:0] stg_id_q,
-    output reg  [         (64*6)-1:0] stg_len_q,
-    output wire [         (32*4)-1:0] space
+    output reg  [                 63:0] stg_valid_q,
+    output reg  [ (64*BF_WORD_AW)-1:0] stg_word_q,
+    output reg  [         (64*36)-1:0] stg_bits_q,
+    output reg  [(64*(RA_AW+3))-1:0] stg_tag_q,
+    output wire [          (32*4)-1:0] space
 );
 
   // the shared list holds every unit's constants
@@ -37,262 +32,206 @@ module jl_bf_issue #(
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam RANK_W = 6;
-  localparam SPACE_W = 4;
-  localparam [SPACE_W-1:0] QUEUE_DEPTH = 4'd8;
+  localparam NSLOT = 8;
+  localparam SLOT_W = 3;
+  localparam TAG_W = RA_AW + SLOT_W;
+  localparam HW = JL_H_BF_W;
   localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
   localparam NPORT = 2 * JL_BF_BANKS;
-  localparam HASH_W = JL_NLONG * JL_H_BF_W;
+  localparam SPACE_W = 4;
+  localparam [SPACE_W-1:0] QUEUE_DEPTH = 4'd8;
+  localparam FREED_W = 2;
 
-  integer                           b;
-  integer                           i;
-  integer                           p;
+  integer                         b;
+  integer                         i;
+  integer                         j;
 
-  // window state
-  reg                               is_w0_valid_q;
-  reg                               is_w1_valid_q;
-  reg     [              RA_AW-1:0] is_w0_id_q;
-  reg     [              RA_AW-1:0] is_w1_id_q;
-  reg     [           JL_NLONG-1:0] is_w0_pend_q;
-  reg     [           JL_NLONG-1:0] is_w1_pend_q;
-  reg     [    JL_NLONG*RANK_W-1:0] is_w0_rr_q;
-  reg     [    JL_NLONG*RANK_W-1:0] is_w1_rr_q;
-  reg     [ JL_BF_BANKS*RANK_W-1:0] is_w0_rem_q;
-  reg     [ JL_BF_BANKS*RANK_W-1:0] is_w1_rem_q;
-  reg     [             HASH_W-1:0] is_w0_hash_q;
-  reg     [             HASH_W-1:0] is_w1_hash_q;
+  // window and spill
+  reg                             is_w_valid_q;
+  reg     [            RA_AW-1:0] is_w_id_q;
+  reg     [            NSLOT-1:0] is_w_pend_q;
+  reg     [         NSLOT*HW-1:0] is_w_hash_q;
+  reg                             is_sp_valid_q;
+  reg     [               HW-1:0] is_sp_hash_q;
+  reg     [            TAG_W-1:0] is_sp_tag_q;
   reg     [JL_BF_BANKS*SPACE_W-1:0] is_space_q;
 
-  // grants per bank
-  reg     [        JL_BF_BANKS-1:0] is_k0_ge1;
-  reg     [        JL_BF_BANKS-1:0] is_k0_eq2;
-  reg     [        JL_BF_BANKS-1:0] is_k1_ge1;
-  reg     [        JL_BF_BANKS-1:0] is_k1_eq2;
-  reg     [ JL_BF_BANKS*RANK_W-1:0] is_w0_rem_next;
-  reg     [ JL_BF_BANKS*RANK_W-1:0] is_w1_rem_next;
+  // grants
+  reg     [      JL_BF_BANKS-1:0] is_room1;
+  reg     [      JL_BF_BANKS-1:0] is_room2;
+  reg     [ JL_BF_BANK_W-1:0] is_sp_bank;
+  reg                             is_sp_go;
+  reg     [NSLOT*JL_BF_BANK_W-1:0] is_bank;
+  reg     [            NSLOT-1:0] is_go;
+  reg     [            NSLOT-1:0] is_port;
+  reg                             is_none_below;
+  reg                             is_one_below;
+  reg                             is_same;
+  reg                             is_sp_same;
+  reg                             is_rank0;
+  reg                             is_rank1;
+  reg     [            NSLOT-1:0] is_pend_next;
+  reg                             is_none_left;
+  reg                             is_one_left;
+  reg     [               HW-1:0] is_left_hash;
+  reg     [           SLOT_W-1:0] is_left_idx;
+
+  // ports
+  reg     [            NPORT-1:0] is_stg_valid;
+  reg     [NPORT*BF_WORD_AW-1:0] is_stg_word;
+  reg     [     NPORT*BITS_W-1:0] is_stg_bits;
+  reg     [      NPORT*TAG_W-1:0] is_stg_tag;
   reg     [JL_BF_BANKS*SPACE_W-1:0] is_space_next;
-  reg                               is_w0_done;
+  reg     [          SPACE_W-1:0] is_sp;
+  reg     [          SPACE_W-1:0] is_taken;
+  reg                             is_hit;
+  reg     [            TAG_W-1:0] is_tag;
 
-  // per-query issue
-  reg     [           JL_NLONG-1:0] is_w0_pend_next;
-  reg     [           JL_NLONG-1:0] is_w1_pend_next;
-  reg     [    JL_NLONG*RANK_W-1:0] is_w0_rr_next;
-  reg     [    JL_NLONG*RANK_W-1:0] is_w1_rr_next;
+  wire                            is_sp_free;
+  wire                            is_w_done;
+  wire                            is_spill;
 
-  // candidate data per bank and rank
-  reg     [   NPORT*BF_WORD_AW-1:0] is_w0_cand_word;
-  reg     [       NPORT*BITS_W-1:0] is_w0_cand_bits;
-  reg     [       NPORT*RANK_W-1:0] is_w0_cand_len;
-  reg     [   NPORT*BF_WORD_AW-1:0] is_w1_cand_word;
-  reg     [       NPORT*BITS_W-1:0] is_w1_cand_bits;
-  reg     [       NPORT*RANK_W-1:0] is_w1_cand_len;
-
-  reg     [              NPORT-1:0] is_stg_valid;
-  reg     [   NPORT*BF_WORD_AW-1:0] is_stg_word;
-  reg     [       NPORT*BITS_W-1:0] is_stg_bits;
-  reg     [        NPORT*RA_AW-1:0] is_stg_id;
-  reg     [       NPORT*RANK_W-1:0] is_stg_len;
-
-  reg     [       JL_BF_BANK_W-1:0] is_bank;
-  reg     [             RANK_W-1:0] is_rr;
-  reg     [             RANK_W-1:0] is_rem;
-  reg     [            SPACE_W-1:0] is_sp;
-  reg                               is_sp_ge1;
-  reg                               is_sp_ge2;
-  reg                               is_left_ge1;
-  reg                               is_left_ge2;
-  reg                               is_g1;
-  reg                               is_g2;
-  reg     [                    1:0] is_k;
-  reg                               is_sel;
-
-  wire                              is_w1_free;
-  wire                              is_load;
-
-  assign is_w1_free = is_w0_done || !is_w1_valid_q;
-  assign is_load = in_valid && ra_ready && is_w1_free;
-  assign in_take = is_load;
   assign space = is_space_q;
 
-  // bank grants, w0 first
+  // bank room
   always @* begin
-    is_w0_done = 1'b1;
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      is_sp = is_space_q[b*SPACE_W+:SPACE_W];
-      is_sp_ge1 = (is_sp != {SPACE_W{1'b0}});
-      is_sp_ge2 = (is_sp[SPACE_W-1:1] != {(SPACE_W - 1) {1'b0}});
-      is_rem = is_w0_rem_q[b*RANK_W+:RANK_W];
-      is_k0_ge1[b] = is_w0_valid_q && (is_rem != {RANK_W{1'b0}}) && is_sp_ge1;
-      is_k0_eq2[b] = is_w0_valid_q && (is_rem[RANK_W-1:1] != {(RANK_W - 1) {1'b0}}) && is_sp_ge2;
-      is_left_ge1 = (is_sp_ge2 && !is_k0_eq2[b]) || (is_sp_ge1 && !is_k0_ge1[b]);
-      is_left_ge2 = is_sp_ge2 && !is_k0_ge1[b];
-      is_k = {is_k0_eq2[b], is_k0_ge1[b] && !is_k0_eq2[b]};
-      is_w0_rem_next[b*RANK_W+:RANK_W] = is_rem - {{(RANK_W - 2) {1'b0}}, is_k};
-      if (is_w0_rem_next[b*RANK_W+:RANK_W] != {RANK_W{1'b0}}) begin
-        is_w0_done = 1'b0;
+      is_sp       = is_space_q[b*SPACE_W+:SPACE_W];
+      is_room1[b] = (is_sp != {SPACE_W{1'b0}});
+      is_room2[b] = (is_sp[SPACE_W-1:1] != {(SPACE_W - 1) {1'b0}});
+    end
+    is_sp_bank = is_sp_hash_q[JL_H_BF_BANK_LSB+:JL_BF_BANK_W];
+    is_sp_go   = is_sp_valid_q && is_room1[is_sp_bank];
+  end
+
+  // slot ranks and grants
+  always @* begin
+    for (j = 0; j < NSLOT; j = j + 1) begin
+      is_bank[j*JL_BF_BANK_W+:JL_BF_BANK_W] = is_w_hash_q[j*HW+JL_H_BF_BANK_LSB+:JL_BF_BANK_W];
+    end
+    for (j = 0; j < NSLOT; j = j + 1) begin
+      is_none_below = 1'b1;
+      is_one_below  = 1'b0;
+      for (i = 0; i < j; i = i + 1) begin
+        is_same = is_w_pend_q[i] && (is_bank[i*JL_BF_BANK_W+:JL_BF_BANK_W] ==
+                                     is_bank[j*JL_BF_BANK_W+:JL_BF_BANK_W]);
+        if (is_same) begin
+          is_one_below  = is_none_below;
+          is_none_below = 1'b0;
+        end
       end
-      is_rem = is_w1_rem_q[b*RANK_W+:RANK_W];
-      is_k1_ge1[b] = is_w1_valid_q && (is_rem != {RANK_W{1'b0}}) && is_left_ge1;
-      is_k1_eq2[b] = is_w1_valid_q && (is_rem[RANK_W-1:1] != {(RANK_W - 1) {1'b0}}) && is_left_ge2;
-      is_k = {is_k1_eq2[b], is_k1_ge1[b] && !is_k1_eq2[b]};
-      is_w1_rem_next[b*RANK_W+:RANK_W] = is_rem - {{(RANK_W - 2) {1'b0}}, is_k};
-      is_space_next[b*SPACE_W+:SPACE_W] = is_sp
-          - {{(SPACE_W - 1) {1'b0}}, is_k0_ge1[b]} - {{(SPACE_W - 1) {1'b0}}, is_k0_eq2[b]}
-          - {{(SPACE_W - 1) {1'b0}}, is_k1_ge1[b]} - {{(SPACE_W - 1) {1'b0}}, is_k1_eq2[b]}
-          + bank_freed[b*SPACE_W+:SPACE_W];
-    end
-    if (!is_w0_valid_q) begin
-      is_w0_done = 1'b1;
+      is_sp_same = is_sp_valid_q && (is_sp_bank == is_bank[j*JL_BF_BANK_W+:JL_BF_BANK_W]);
+      is_rank0 = !is_sp_same && is_none_below;
+      is_rank1 = (is_sp_same && is_none_below) || (!is_sp_same && is_one_below);
+      is_port[j] = is_rank1;
+      is_go[j] = is_w_valid_q && is_w_pend_q[j] &&
+          ((is_rank0 && is_room1[is_bank[j*JL_BF_BANK_W+:JL_BF_BANK_W]]) ||
+           (is_rank1 && is_room2[is_bank[j*JL_BF_BANK_W+:JL_BF_BANK_W]]));
     end
   end
 
-  // per-query issue and rank update
+  // what stays in the window
   always @* begin
-    for (i = 0; i < JL_NLONG; i = i + 1) begin
-      is_bank = is_w0_hash_q[i*JL_H_BF_W+JL_H_BF_BANK_LSB+:JL_BF_BANK_W];
-      is_rr = is_w0_rr_q[i*RANK_W+:RANK_W];
-      is_g1 = is_k0_ge1[is_bank];
-      is_g2 = is_k0_eq2[is_bank];
-      is_w0_pend_next[i] = is_w0_pend_q[i] &&
-          !((is_rr == 6'd0 && is_g1) || (is_rr == 6'd1 && is_g2));
-      is_w0_rr_next[i*RANK_W+:RANK_W] = is_rr - {{(RANK_W - 2) {1'b0}}, is_g2, is_g1 && !is_g2};
-
-      is_bank = is_w1_hash_q[i*JL_H_BF_W+JL_H_BF_BANK_LSB+:JL_BF_BANK_W];
-      is_rr = is_w1_rr_q[i*RANK_W+:RANK_W];
-      is_g1 = is_k1_ge1[is_bank];
-      is_g2 = is_k1_eq2[is_bank];
-      is_w1_pend_next[i] = is_w1_pend_q[i] &&
-          !((is_rr == 6'd0 && is_g1) || (is_rr == 6'd1 && is_g2));
-      is_w1_rr_next[i*RANK_W+:RANK_W] = is_rr - {{(RANK_W - 2) {1'b0}}, is_g2, is_g1 && !is_g2};
+    is_pend_next = is_w_pend_q & ~is_go;
+    is_none_left = (is_pend_next == {NSLOT{1'b0}});
+    is_one_left  = 1'b0;
+    is_left_hash = {HW{1'b0}};
+    is_left_idx  = {SLOT_W{1'b0}};
+    for (j = 0; j < NSLOT; j = j + 1) begin
+      if (is_pend_next[j]) begin
+        is_left_hash = is_left_hash | is_w_hash_q[j*HW+:HW];
+        is_left_idx  = is_left_idx | j[SLOT_W-1:0];
+      end
     end
+    is_one_left = !is_none_left &&
+        ((is_pend_next & (is_pend_next - {{(NSLOT - 1) {1'b0}}, 1'b1})) == {NSLOT{1'b0}});
   end
 
-  // candidates: the pending query of rank 0 and rank 1 in each bank
+  assign is_sp_free = !is_sp_valid_q || is_sp_go;
+  assign is_w_done = !is_w_valid_q || is_none_left || (is_one_left && is_sp_free);
+  assign is_spill = is_w_valid_q && is_one_left && is_sp_free;
+  assign in_take = in_valid && ra_ready && is_w_done;
+
+  // ports: the spill on port 0 of its bank, window slots by rank
   always @* begin
-    is_w0_cand_word = {(NPORT * BF_WORD_AW) {1'b0}};
-    is_w0_cand_bits = {(NPORT * BITS_W) {1'b0}};
-    is_w0_cand_len  = {(NPORT * RANK_W) {1'b0}};
-    is_w1_cand_word = {(NPORT * BF_WORD_AW) {1'b0}};
-    is_w1_cand_bits = {(NPORT * BITS_W) {1'b0}};
-    is_w1_cand_len  = {(NPORT * RANK_W) {1'b0}};
+    is_stg_valid = {NPORT{1'b0}};
+    is_stg_word  = {(NPORT * BF_WORD_AW) {1'b0}};
+    is_stg_bits  = {(NPORT * BITS_W) {1'b0}};
+    is_stg_tag   = {(NPORT * TAG_W) {1'b0}};
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      for (p = 0; p < 2; p = p + 1) begin
-        for (i = 0; i < JL_NLONG; i = i + 1) begin
-          is_sel = is_w0_pend_q[i] &&
-              is_w0_hash_q[i*JL_H_BF_W+JL_H_BF_BANK_LSB+:JL_BF_BANK_W] == b[JL_BF_BANK_W-1:0] &&
-              is_w0_rr_q[i*RANK_W+:RANK_W] == p[RANK_W-1:0];
-          is_w0_cand_word[(b*2+p)*BF_WORD_AW+:BF_WORD_AW] =
-              is_w0_cand_word[(b*2+p)*BF_WORD_AW+:BF_WORD_AW] |
-              ({BF_WORD_AW{is_sel}} & is_w0_hash_q[i*JL_H_BF_W+JL_H_BF_WORD_LSB+:BF_WORD_AW]);
-          is_w0_cand_bits[(b*2+p)*BITS_W+:BITS_W] = is_w0_cand_bits[(b*2+p)*BITS_W+:BITS_W] |
-              ({BITS_W{is_sel}} & is_w0_hash_q[i*JL_H_BF_W+JL_H_BF_BIT_LSB+:BITS_W]);
-          is_w0_cand_len[(b*2+p)*RANK_W+:RANK_W] = is_w0_cand_len[(b*2+p)*RANK_W+:RANK_W] |
-              ({RANK_W{is_sel}} & i[RANK_W-1:0]);
-          is_sel = is_w1_pend_q[i] &&
-              is_w1_hash_q[i*JL_H_BF_W+JL_H_BF_BANK_LSB+:JL_BF_BANK_W] == b[JL_BF_BANK_W-1:0] &&
-              is_w1_rr_q[i*RANK_W+:RANK_W] == p[RANK_W-1:0];
-          is_w1_cand_word[(b*2+p)*BF_WORD_AW+:BF_WORD_AW] =
-              is_w1_cand_word[(b*2+p)*BF_WORD_AW+:BF_WORD_AW] |
-              ({BF_WORD_AW{is_sel}} & is_w1_hash_q[i*JL_H_BF_W+JL_H_BF_WORD_LSB+:BF_WORD_AW]);
-          is_w1_cand_bits[(b*2+p)*BITS_W+:BITS_W] = is_w1_cand_bits[(b*2+p)*BITS_W+:BITS_W] |
-              ({BITS_W{is_sel}} & is_w1_hash_q[i*JL_H_BF_W+JL_H_BF_BIT_LSB+:BITS_W]);
-          is_w1_cand_len[(b*2+p)*RANK_W+:RANK_W] = is_w1_cand_len[(b*2+p)*RANK_W+:RANK_W] |
-              ({RANK_W{is_sel}} & i[RANK_W-1:0]);
+      is_hit = is_sp_go && (is_sp_bank == b[JL_BF_BANK_W-1:0]);
+      is_stg_valid[b*2] = is_hit;
+      is_stg_word[(b*2)*BF_WORD_AW+:BF_WORD_AW] = {BF_WORD_AW{is_hit}} &
+          is_sp_hash_q[JL_H_BF_WORD_LSB+:BF_WORD_AW];
+      is_stg_bits[(b*2)*BITS_W+:BITS_W] = {BITS_W{is_hit}} &
+          is_sp_hash_q[JL_H_BF_BIT_LSB+:BITS_W];
+      is_stg_tag[(b*2)*TAG_W+:TAG_W] = {TAG_W{is_hit}} & is_sp_tag_q;
+      for (j = 0; j < NSLOT; j = j + 1) begin
+        is_tag = {is_w_id_q, j[SLOT_W-1:0]};
+        for (i = 0; i < 2; i = i + 1) begin
+          is_hit = is_go[j] && (is_port[j] == i[0]) &&
+              (is_bank[j*JL_BF_BANK_W+:JL_BF_BANK_W] == b[JL_BF_BANK_W-1:0]);
+          is_stg_valid[b*2+i] = is_stg_valid[b*2+i] || is_hit;
+          is_stg_word[(b*2+i)*BF_WORD_AW+:BF_WORD_AW] =
+              is_stg_word[(b*2+i)*BF_WORD_AW+:BF_WORD_AW] |
+              ({BF_WORD_AW{is_hit}} & is_w_hash_q[j*HW+JL_H_BF_WORD_LSB+:BF_WORD_AW]);
+          is_stg_bits[(b*2+i)*BITS_W+:BITS_W] = is_stg_bits[(b*2+i)*BITS_W+:BITS_W] |
+              ({BITS_W{is_hit}} & is_w_hash_q[j*HW+JL_H_BF_BIT_LSB+:BITS_W]);
+          is_stg_tag[(b*2+i)*TAG_W+:TAG_W] = is_stg_tag[(b*2+i)*TAG_W+:TAG_W] |
+              ({TAG_W{is_hit}} & is_tag);
         end
       end
     end
   end
 
-  // port assignment: port 0 takes the first granted query, port 1 the second
+  // bank room: less this cycle's queries, plus the entries freed a cycle ago
   always @* begin
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      is_stg_valid[b*2]   = is_k0_ge1[b] || is_k1_ge1[b];
-      is_stg_valid[b*2+1] = is_k0_eq2[b] || is_k1_eq2[b] || (is_k0_ge1[b] && is_k1_ge1[b]);
-      if (is_k0_ge1[b]) begin
-        is_stg_word[(b*2)*BF_WORD_AW+:BF_WORD_AW] = is_w0_cand_word[(b*2)*BF_WORD_AW+:BF_WORD_AW];
-        is_stg_bits[(b*2)*BITS_W+:BITS_W] = is_w0_cand_bits[(b*2)*BITS_W+:BITS_W];
-        is_stg_len[(b*2)*RANK_W+:RANK_W] = is_w0_cand_len[(b*2)*RANK_W+:RANK_W];
-        is_stg_id[(b*2)*RA_AW+:RA_AW] = is_w0_id_q;
-      end else begin
-        is_stg_word[(b*2)*BF_WORD_AW+:BF_WORD_AW] = is_w1_cand_word[(b*2)*BF_WORD_AW+:BF_WORD_AW];
-        is_stg_bits[(b*2)*BITS_W+:BITS_W] = is_w1_cand_bits[(b*2)*BITS_W+:BITS_W];
-        is_stg_len[(b*2)*RANK_W+:RANK_W] = is_w1_cand_len[(b*2)*RANK_W+:RANK_W];
-        is_stg_id[(b*2)*RA_AW+:RA_AW] = is_w1_id_q;
-      end
-      if (is_k0_eq2[b]) begin
-        is_stg_word[(b*2+1)*BF_WORD_AW+:BF_WORD_AW] =
-            is_w0_cand_word[(b*2+1)*BF_WORD_AW+:BF_WORD_AW];
-        is_stg_bits[(b*2+1)*BITS_W+:BITS_W] = is_w0_cand_bits[(b*2+1)*BITS_W+:BITS_W];
-        is_stg_len[(b*2+1)*RANK_W+:RANK_W] = is_w0_cand_len[(b*2+1)*RANK_W+:RANK_W];
-        is_stg_id[(b*2+1)*RA_AW+:RA_AW] = is_w0_id_q;
-      end else if (is_k0_ge1[b]) begin
-        is_stg_word[(b*2+1)*BF_WORD_AW+:BF_WORD_AW] = is_w1_cand_word[(b*2)*BF_WORD_AW+:BF_WORD_AW];
-        is_stg_bits[(b*2+1)*BITS_W+:BITS_W] = is_w1_cand_bits[(b*2)*BITS_W+:BITS_W];
-        is_stg_len[(b*2+1)*RANK_W+:RANK_W] = is_w1_cand_len[(b*2)*RANK_W+:RANK_W];
-        is_stg_id[(b*2+1)*RA_AW+:RA_AW] = is_w1_id_q;
-      end else begin
-        is_stg_word[(b*2+1)*BF_WORD_AW+:BF_WORD_AW] =
-            is_w1_cand_word[(b*2+1)*BF_WORD_AW+:BF_WORD_AW];
-        is_stg_bits[(b*2+1)*BITS_W+:BITS_W] = is_w1_cand_bits[(b*2+1)*BITS_W+:BITS_W];
-        is_stg_len[(b*2+1)*RANK_W+:RANK_W] = is_w1_cand_len[(b*2+1)*RANK_W+:RANK_W];
-        is_stg_id[(b*2+1)*RA_AW+:RA_AW] = is_w1_id_q;
-      end
+      is_taken = {{(SPACE_W - 1) {1'b0}}, is_stg_valid[b*2]} +
+          {{(SPACE_W - 1) {1'b0}}, is_stg_valid[b*2+1]};
+      is_space_next[b*SPACE_W+:SPACE_W] = is_space_q[b*SPACE_W+:SPACE_W] - is_taken +
+          {{(SPACE_W - FREED_W) {1'b0}}, bank_freed[b*FREED_W+:FREED_W]};
     end
   end
 
-  // window control
+  // window and spill control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      is_w0_valid_q <= 1'b0;
-      is_w1_valid_q <= 1'b0;
-      is_w0_pend_q  <= {JL_NLONG{1'b0}};
-      is_w1_pend_q  <= {JL_NLONG{1'b0}};
-      is_w0_rem_q   <= {(JL_BF_BANKS * RANK_W) {1'b0}};
-      is_w1_rem_q   <= {(JL_BF_BANKS * RANK_W) {1'b0}};
+      is_w_valid_q  <= 1'b0;
+      is_w_pend_q   <= {NSLOT{1'b0}};
+      is_sp_valid_q <= 1'b0;
       is_space_q    <= {JL_BF_BANKS{QUEUE_DEPTH}};
       stg_valid_q   <= {NPORT{1'b0}};
     end else begin
       is_space_q  <= is_space_next;
       stg_valid_q <= is_stg_valid;
-      if (is_w0_done) begin
-        is_w0_valid_q <= is_w1_valid_q;
-        is_w0_pend_q  <= is_w1_pend_next;
-        is_w0_rem_q   <= is_w1_rem_next;
+      if (is_w_done) begin
+        is_w_valid_q <= in_take;
+        is_w_pend_q  <= in_take ? in_slot_valid : {NSLOT{1'b0}};
       end else begin
-        is_w0_pend_q <= is_w0_pend_next;
-        is_w0_rem_q  <= is_w0_rem_next;
+        is_w_pend_q <= is_pend_next;
       end
-      if (is_w1_free) begin
-        is_w1_valid_q <= is_load;
-        is_w1_pend_q  <= is_load ? in_mask : {JL_NLONG{1'b0}};
-        is_w1_rem_q   <= is_load ? in_count : {(JL_BF_BANKS * RANK_W) {1'b0}};
-      end else begin
-        is_w1_pend_q <= is_w1_pend_next;
-        is_w1_rem_q  <= is_w1_rem_next;
+      if (is_spill) begin
+        is_sp_valid_q <= 1'b1;
+      end else if (is_sp_go) begin
+        is_sp_valid_q <= 1'b0;
       end
     end
   end
 
-  // window data
+  // window and spill data, staging
   always @(posedge clk) begin
-    if (is_w0_done) begin
-      is_w0_id_q   <= is_w1_id_q;
-      is_w0_rr_q   <= is_w1_rr_next;
-      is_w0_hash_q <= is_w1_hash_q;
-    end else begin
-      is_w0_rr_q <= is_w0_rr_next;
+    if (in_take) begin
+      is_w_id_q   <= ra_id;
+      is_w_hash_q <= in_slot_hash;
     end
-    if (is_load) begin
-      is_w1_id_q   <= ra_id;
-      is_w1_rr_q   <= in_rank;
-      is_w1_hash_q <= in_hash;
-    end else if (!is_w1_free) begin
-      is_w1_rr_q <= is_w1_rr_next;
+    if (is_spill) begin
+      is_sp_hash_q <= is_left_hash;
+      is_sp_tag_q  <= {is_w_id_q, is_left_idx};
     end
     stg_word_q <= is_stg_word;
     stg_bits_q <= is_stg_bits;
-    stg_id_q   <= is_stg_id;
-    stg_len_q  <= is_stg_len;
+    stg_tag_q  <= is_stg_tag;
   end
 
 endmodule

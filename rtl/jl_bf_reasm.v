@@ -1,10 +1,9 @@
 // Reassembly of each lookup's filter answers, in arrival order. An entry
-// holds a pending and a positive bit per candidate length. The oldest entry
-// is released once it has no pending length: to the probe unit if any length
-// was positive, else straight to the reorder buffer with the index answer.
-// A pending bit clears when its word leaves the RAM, a cycle ahead of the
-// test result, so the oldest entry can be released in the cycle its last
-// results arrive, with those results merged into its positive set.
+// holds a pending and a positive bit per slot. The oldest entry is released
+// once no slot is pending, counting the answers of this cycle: to the probe
+// unit if a length is positive, else straight to the reorder buffer with the
+// index answer. Lengths ranked past the last slot are positive, and a
+// follower takes the positive lengths of the lookup released before it.
 module jl_bf_reasm #(
     parameter RA_AW = 4
 ) (
@@ -19,18 +18,15 @@ module jl_bf_reasm #(
     input  wire [      4:0] alloc_short_len,
     input  wire [     19:0] alloc_short_nh,
     input  wire             alloc_uncorrectable,
-    input  wire [     47:0] alloc_mask,
-    input  wire [      5:0] alloc_mask_count,
+    input  wire [     47:0] alloc_queried,
+    input  wire [      7:0] alloc_slot_valid,
+    input  wire             alloc_follow,
     output wire             alloc_ready,
     output wire [RA_AW-1:0] alloc_id,
 
-    input wire [          255:0] read_valid,
-    input wire [(256*RA_AW)-1:0] read_id,
-    input wire [    (256*6)-1:0] read_len,
-
-    input wire [          255:0] ans_pos,
-    input wire [(256*RA_AW)-1:0] ans_id,
-    input wire [    (256*6)-1:0] ans_len,
+    input wire [              63:0] ans_valid,
+    input wire [              63:0] ans_pos,
+    input wire [(64*(RA_AW+3))-1:0] ans_tag,
 
     output reg        prb_valid_q,
     output reg [ 6:0] prb_slot_q,
@@ -46,9 +42,10 @@ module jl_bf_reasm #(
     output reg [19:0] rob_nh_q,
     output reg [ 6:0] rob_len_q,
 
-    output reg  [    5:0] credit_ret_q,
-    output reg  [    6:0] stat_positives_q,
-    output wire [RA_AW:0] occupancy
+    output reg  [        6:0] credit_ret_q,
+    output reg  [        6:0] stat_positives_q,
+    output wire [    RA_AW:0] occupancy,
+    output wire [(1<<RA_AW)*8-1:0] pending
 );
 
   // the shared list holds every unit's constants
@@ -57,9 +54,11 @@ module jl_bf_reasm #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DEPTH = 1 << RA_AW;
-  localparam NANS = 256;
-  localparam LEN_W = 6;
-  localparam LSTRIDE = 1 << LEN_W;
+  localparam NSLOT = 8;
+  localparam SLOT_W = 3;
+  localparam TAG_W = RA_AW + SLOT_W;
+  localparam NANS = 64;
+  localparam CNT_W = 4;
   localparam GROUP = 8;
   localparam NGROUP = JL_NLONG / GROUP;
   localparam GC_W = 4;
@@ -73,53 +72,64 @@ module jl_bf_reasm #(
   localparam CX_SLEN = 73;
   localparam CX_SNH = 78;
   localparam CX_UNC = 98;
-  localparam CX_MCNT = 99;
-  localparam CX_W = 105;
+  localparam CX_FOLLOW = 99;
+  localparam CX_W = 100;
 
-  integer                      a;
-  integer                      e;
-  integer                      g;
-  integer                      k;
+  integer                       a;
+  integer                       e;
+  integer                       g;
+  integer                       i;
+  integer                       k;
 
-  reg     [           RA_AW:0] ra_head_q;
-  reg     [           RA_AW:0] ra_tail_q;
-  reg     [DEPTH*JL_NLONG-1:0] ra_pend_q;
-  reg     [DEPTH*JL_NLONG-1:0] ra_pos_q;
-  reg     [          CX_W-1:0] ra_ctx_q         [0:DEPTH-1];
+  reg     [            RA_AW:0] ra_head_q;
+  reg     [            RA_AW:0] ra_tail_q;
+  reg     [      DEPTH*NSLOT-1:0] ra_pend_q;
+  reg     [      DEPTH*NSLOT-1:0] ra_spos_q;
+  reg     [           CX_W-1:0] ra_ctx_q      [0:DEPTH-1];
+  reg     [       JL_NLONG-1:0] ra_mask_q     [0:DEPTH-1];
+  reg     [       JL_NLONG-1:0] ra_last_pos_q;
 
-  reg     [DEPTH*JL_NLONG-1:0] ra_clear;
-  reg     [DEPTH*JL_NLONG-1:0] ra_set;
-  reg     [DEPTH*JL_NLONG-1:0] ra_pend_next;
-  reg     [DEPTH*JL_NLONG-1:0] ra_pos_next;
-  reg     [ DEPTH*LSTRIDE-1:0] ra_clear_wide;
-  reg     [ DEPTH*LSTRIDE-1:0] ra_set_wide;
-  reg     [       LSTRIDE-1:0] ra_len_dec;
-  reg     [         DEPTH-1:0] ra_id_dec;
-  reg     [       LSTRIDE-1:0] ra_head_set_wide;
-  reg                          ra_head_hit;
-  reg                          ra_head_any_set;
+  reg     [      DEPTH*NSLOT-1:0] ra_hit;
+  reg     [      DEPTH*NSLOT-1:0] ra_set;
+  reg     [      DEPTH*NSLOT-1:0] ra_pend_next;
+  reg     [      DEPTH*NSLOT-1:0] ra_spos_next;
+  reg     [            NSLOT-1:0] ra_head_hit;
+  reg     [            NSLOT-1:0] ra_head_set;
+  reg                           ra_match;
+  reg                           ra_head_match;
+  reg     [            NSLOT-1:0] ra_spos_now;
+  reg     [       JL_NLONG-1:0] ra_rank_pos;
+  reg     [          CNT_W-1:0] ra_rank;
 
-  wire    [         RA_AW-1:0] ra_head;
-  wire    [         RA_AW-1:0] ra_tail;
-  wire                         ra_empty;
-  wire    [      JL_NLONG-1:0] ra_head_pend;
-  wire    [      JL_NLONG-1:0] ra_head_pos;
-  wire    [      JL_NLONG-1:0] ra_head_pos_q;
-  wire    [          CX_W-1:0] ra_head_ctx;
-  wire                         ra_release;
-  wire                         ra_to_prb;
-  wire    [          CX_W-1:0] ra_alloc_ctx;
+  wire    [          RA_AW-1:0] ra_head;
+  wire    [          RA_AW-1:0] ra_tail;
+  wire                          ra_empty;
+  wire    [            NSLOT-1:0] ra_head_pend;
+  wire    [           CX_W-1:0] ra_head_ctx;
+  wire    [       JL_NLONG-1:0] ra_head_mask;
+  wire                          ra_release;
+  wire    [       JL_NLONG-1:0] ra_head_pos;
+  wire                          ra_to_prb;
+  wire    [           CX_W-1:0] ra_alloc_ctx;
+  wire    [ JL_NLONG*CNT_W-1:0] ra_above;
+  // the count is not needed at release
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [                5:0] ra_total;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // release credit pipeline
-  reg                          ra_rel_valid_q;
-  reg     [      JL_NLONG-1:0] ra_rel_pos_q;
-  reg     [               5:0] ra_rel_mcnt_q;
-  reg                          ra_cnt_valid_q;
-  reg     [   NGROUP*GC_W-1:0] ra_cnt_grp_q;
-  reg     [               5:0] ra_cnt_mcnt_q;
-  reg     [   NGROUP*GC_W-1:0] ra_cnt_grp;
-  reg     [          GC_W-1:0] ra_acc;
-  reg     [               5:0] ra_pos_count;
+  reg                           ra_rel_valid_q;
+  reg     [       JL_NLONG-1:0] ra_rel_pos_q;
+  reg     [       JL_NLONG-1:0] ra_rel_mask_q;
+  reg                           ra_cnt_valid_q;
+  reg     [    NGROUP*GC_W-1:0] ra_pos_grp_q;
+  reg     [    NGROUP*GC_W-1:0] ra_mask_grp_q;
+  reg     [    NGROUP*GC_W-1:0] ra_pos_grp;
+  reg     [    NGROUP*GC_W-1:0] ra_mask_grp;
+  reg     [           GC_W-1:0] ra_acc;
+  reg     [           GC_W-1:0] ra_macc;
+  reg     [                6:0] ra_pos_count;
+  reg     [                6:0] ra_mask_count;
 
   assign ra_head = ra_head_q[RA_AW-1:0];
   assign ra_tail = ra_tail_q[RA_AW-1:0];
@@ -127,16 +137,15 @@ module jl_bf_reasm #(
   assign occupancy = ra_tail_q - ra_head_q;
   assign alloc_ready = (occupancy != FULL);
   assign alloc_id = ra_tail;
+  assign pending = ra_pend_q;
 
-  assign ra_head_pend = ra_pend_q[ra_head*JL_NLONG+:JL_NLONG];
-  assign ra_head_pos_q = ra_pos_q[ra_head*JL_NLONG+:JL_NLONG];
-  assign ra_head_pos = ra_head_pos_q | ra_head_set_wide[JL_NLONG-1:0];
+  assign ra_head_pend = ra_pend_q[ra_head*NSLOT+:NSLOT];
   assign ra_head_ctx = ra_ctx_q[ra_head];
-  assign ra_release = !ra_empty && (ra_head_pend == {JL_NLONG{1'b0}});
-  assign ra_to_prb = (ra_head_pos_q != {JL_NLONG{1'b0}}) || ra_head_any_set;
+  assign ra_head_mask = ra_mask_q[ra_head];
+  assign ra_release = !ra_empty && ((ra_head_pend & ~ra_head_hit) == {NSLOT{1'b0}});
 
   assign ra_alloc_ctx = {
-    alloc_mask_count,
+    alloc_follow,
     alloc_uncorrectable,
     alloc_short_nh,
     alloc_short_len,
@@ -146,71 +155,82 @@ module jl_bf_reasm #(
     alloc_slot
   };
 
-  // reads and answers from every bank, decoded over a stride of 64 lengths
+  // answers of every bank port, by entry and slot
   always @* begin
-    ra_clear_wide = {(DEPTH * LSTRIDE) {1'b0}};
-    ra_set_wide   = {(DEPTH * LSTRIDE) {1'b0}};
+    ra_hit = {(DEPTH * NSLOT) {1'b0}};
+    ra_set = {(DEPTH * NSLOT) {1'b0}};
     for (a = 0; a < NANS; a = a + 1) begin
-      ra_len_dec = {{(LSTRIDE - 1) {1'b0}}, 1'b1} << read_len[a*LEN_W+:LEN_W];
-      ra_id_dec  = {{(DEPTH - 1) {1'b0}}, 1'b1} << read_id[a*RA_AW+:RA_AW];
-      for (e = 0; e < DEPTH; e = e + 1) begin
-        ra_clear_wide[e*LSTRIDE+:LSTRIDE] = ra_clear_wide[e*LSTRIDE+:LSTRIDE] |
-            (ra_len_dec & {LSTRIDE{read_valid[a] && ra_id_dec[e]}});
-      end
-      ra_len_dec = {{(LSTRIDE - 1) {1'b0}}, 1'b1} << ans_len[a*LEN_W+:LEN_W];
-      ra_id_dec  = {{(DEPTH - 1) {1'b0}}, 1'b1} << ans_id[a*RA_AW+:RA_AW];
-      for (e = 0; e < DEPTH; e = e + 1) begin
-        ra_set_wide[e*LSTRIDE+:LSTRIDE] = ra_set_wide[e*LSTRIDE+:LSTRIDE] |
-            (ra_len_dec & {LSTRIDE{ans_pos[a] && ra_id_dec[e]}});
+      for (e = 0; e < DEPTH * NSLOT; e = e + 1) begin
+        ra_match = ans_valid[a] && (ans_tag[a*TAG_W+:TAG_W] == e[TAG_W-1:0]);
+        ra_hit[e] = ra_hit[e] || ra_match;
+        ra_set[e] = ra_set[e] || (ra_match && ans_pos[a]);
       end
     end
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_clear[e*JL_NLONG+:JL_NLONG] = ra_clear_wide[e*LSTRIDE+:JL_NLONG];
-      ra_set[e*JL_NLONG+:JL_NLONG]   = ra_set_wide[e*LSTRIDE+:JL_NLONG];
-    end
-    ra_pend_next = ra_pend_q & ~ra_clear;
-    ra_pos_next  = ra_pos_q | ra_set;
+    ra_pend_next = ra_pend_q & ~ra_hit;
+    ra_spos_next = ra_spos_q | ra_set;
     if (alloc_valid) begin
-      ra_pend_next[ra_tail*JL_NLONG+:JL_NLONG] = alloc_mask;
-      ra_pos_next[ra_tail*JL_NLONG+:JL_NLONG]  = {JL_NLONG{1'b0}};
+      ra_pend_next[ra_tail*NSLOT+:NSLOT] = alloc_slot_valid;
+      ra_spos_next[ra_tail*NSLOT+:NSLOT] = {NSLOT{1'b0}};
     end
   end
 
-  // positive answers for the oldest entry in this cycle, compared against the
-  // head directly to keep the full decode off the release path
+  // answers for the oldest entry, compared against the head directly to
+  // keep the full decode off the release path
   always @* begin
-    ra_head_set_wide = {LSTRIDE{1'b0}};
-    ra_head_any_set  = 1'b0;
+    ra_head_hit = {NSLOT{1'b0}};
+    ra_head_set = {NSLOT{1'b0}};
     for (a = 0; a < NANS; a = a + 1) begin
-      ra_head_hit = ans_pos[a] && (ans_id[a*RA_AW+:RA_AW] == ra_head);
-      ra_head_any_set = ra_head_any_set || ra_head_hit;
-      ra_head_set_wide = ra_head_set_wide |
-          (({{(LSTRIDE - 1) {1'b0}}, 1'b1} << ans_len[a*LEN_W+:LEN_W]) & {LSTRIDE{ra_head_hit}});
+      for (k = 0; k < NSLOT; k = k + 1) begin
+        ra_head_match = ans_valid[a] && (ans_tag[a*TAG_W+:TAG_W] == {ra_head, k[SLOT_W-1:0]});
+        ra_head_hit[k] = ra_head_hit[k] || ra_head_match;
+        ra_head_set[k] = ra_head_set[k] || (ra_head_match && ans_pos[a]);
+      end
+    end
+    ra_spos_now = ra_spos_q[ra_head*NSLOT+:NSLOT] | ra_head_set;
+  end
+
+  // positive lengths of the head: slot answers by rank, lengths past the last slot
+  jl_bf_rank u_rank (
+      .queried(ra_head_mask),
+      .above  (ra_above),
+      .total  (ra_total)
+  );
+
+  always @* begin
+    for (i = 0; i < JL_NLONG; i = i + 1) begin
+      ra_rank = ra_above[i*CNT_W+:CNT_W];
+      ra_rank_pos[i] = ra_head_mask[i] && (ra_rank[CNT_W-1] || ra_spos_now[ra_rank[SLOT_W-1:0]]);
     end
   end
 
-  // window
+  assign ra_head_pos = ra_head_ctx[CX_FOLLOW] ? ra_last_pos_q : ra_rank_pos;
+  assign ra_to_prb = (ra_head_pos != {JL_NLONG{1'b0}});
+
+  // ring
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ra_head_q <= {(RA_AW + 1) {1'b0}};
-      ra_tail_q <= {(RA_AW + 1) {1'b0}};
-      ra_pend_q <= {(DEPTH * JL_NLONG) {1'b0}};
-      ra_pos_q  <= {(DEPTH * JL_NLONG) {1'b0}};
+      ra_head_q     <= {(RA_AW + 1) {1'b0}};
+      ra_tail_q     <= {(RA_AW + 1) {1'b0}};
+      ra_pend_q     <= {(DEPTH * NSLOT) {1'b0}};
+      ra_spos_q     <= {(DEPTH * NSLOT) {1'b0}};
+      ra_last_pos_q <= {JL_NLONG{1'b0}};
     end else begin
       ra_pend_q <= ra_pend_next;
-      ra_pos_q  <= ra_pos_next;
+      ra_spos_q <= ra_spos_next;
       if (alloc_valid) begin
         ra_tail_q <= ra_tail_q + 1'b1;
       end
       if (ra_release) begin
-        ra_head_q <= ra_head_q + 1'b1;
+        ra_head_q     <= ra_head_q + 1'b1;
+        ra_last_pos_q <= ra_head_pos;
       end
     end
   end
 
   always @(posedge clk) begin
     if (alloc_valid) begin
-      ra_ctx_q[ra_tail] <= ra_alloc_ctx;
+      ra_ctx_q[ra_tail]  <= ra_alloc_ctx;
+      ra_mask_q[ra_tail] <= alloc_queried;
     end
   end
 
@@ -250,40 +270,45 @@ module jl_bf_reasm #(
       rob_len_q  <= {JL_LEN_W{1'b0}};
     end
     ra_rel_pos_q  <= ra_head_pos;
-    ra_rel_mcnt_q <= ra_head_ctx[CX_MCNT+:6];
+    ra_rel_mask_q <= ra_head_mask;
   end
 
-  // release credits: mask count less positive count, over two stages
+  // release credits: queried count less positive count, over two stages
   always @* begin
     for (g = 0; g < NGROUP; g = g + 1) begin
-      ra_acc = {GC_W{1'b0}};
+      ra_acc  = {GC_W{1'b0}};
+      ra_macc = {GC_W{1'b0}};
       for (k = 0; k < GROUP; k = k + 1) begin
-        ra_acc = ra_acc + {3'b000, ra_rel_pos_q[g*GROUP+k]};
+        ra_acc  = ra_acc + {3'b000, ra_rel_pos_q[g*GROUP+k]};
+        ra_macc = ra_macc + {3'b000, ra_rel_mask_q[g*GROUP+k]};
       end
-      ra_cnt_grp[g*GC_W+:GC_W] = ra_acc;
+      ra_pos_grp[g*GC_W+:GC_W]  = ra_acc;
+      ra_mask_grp[g*GC_W+:GC_W] = ra_macc;
     end
-    ra_pos_count = 6'd0;
+    ra_pos_count  = 7'd0;
+    ra_mask_count = 7'd0;
     for (g = 0; g < NGROUP; g = g + 1) begin
-      ra_pos_count = ra_pos_count + {2'b00, ra_cnt_grp_q[g*GC_W+:GC_W]};
+      ra_pos_count  = ra_pos_count + {3'b000, ra_pos_grp_q[g*GC_W+:GC_W]};
+      ra_mask_count = ra_mask_count + {3'b000, ra_mask_grp_q[g*GC_W+:GC_W]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ra_cnt_valid_q   <= 1'b0;
-      ra_cnt_grp_q     <= {(NGROUP * GC_W) {1'b0}};
-      ra_cnt_mcnt_q    <= 6'd0;
-      credit_ret_q     <= 6'd0;
+      ra_pos_grp_q     <= {(NGROUP * GC_W) {1'b0}};
+      ra_mask_grp_q    <= {(NGROUP * GC_W) {1'b0}};
+      credit_ret_q     <= 7'd0;
       stat_positives_q <= 7'd0;
     end else begin
       ra_cnt_valid_q <= ra_rel_valid_q;
-      ra_cnt_grp_q   <= ra_cnt_grp;
-      ra_cnt_mcnt_q  <= ra_rel_mcnt_q;
+      ra_pos_grp_q   <= ra_pos_grp;
+      ra_mask_grp_q  <= ra_mask_grp;
       if (ra_cnt_valid_q) begin
-        credit_ret_q     <= ra_cnt_mcnt_q - ra_pos_count;
-        stat_positives_q <= {1'b0, ra_pos_count};
+        credit_ret_q     <= ra_mask_count - ra_pos_count;
+        stat_positives_q <= ra_pos_count;
       end else begin
-        credit_ret_q     <= 6'd0;
+        credit_ret_q     <= 7'd0;
         stat_positives_q <= 7'd0;
       end
     end

@@ -55,6 +55,7 @@ module jl_csr (
     input wire        idx_err_drop,
     input wire        bf_err_valid,
     input wire [63:0] bf_err_rec,
+    input wire [ 5:0] bf_err_drops,
     input wire        prb_err_valid,
     input wire [63:0] prb_err_rec,
     input wire        prb_err_drop,
@@ -604,6 +605,7 @@ module jl_csr (
       .log_mem              (csr_log_mem),
       .idx_err_drop         (idx_err_drop),
       .prb_err_drop         (prb_err_drop),
+      .bf_err_drops         (bf_err_drops),
       .stats_rd_index       (csr_ar_addr_q[5:0]),
       .stats_rd_data        (csr_stats_rd_data)
   );

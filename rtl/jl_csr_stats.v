@@ -44,6 +44,7 @@ module jl_csr_stats (
     input wire [2:0] log_mem,
     input wire       idx_err_drop,
     input wire       prb_err_drop,
+    input wire [5:0] bf_err_drops,
 
     // read port
     input  wire [ 5:0] stats_rd_index,
@@ -112,7 +113,8 @@ module jl_csr_stats (
   endfunction
 
   assign stats_insert = upd_stat_cmd && (upd_stat_opcode == JL_OP_INSERT);
-  assign stats_drops  = stats_bit(idx_err_drop) + stats_bit(prb_err_drop);
+  assign stats_drops  = stats_bit(idx_err_drop) + stats_bit(prb_err_drop) +
+      {{(ST_INC_W - 6) {1'b0}}, bf_err_drops};
 
   // increments, one per counter
   always @(*) begin

@@ -3,7 +3,9 @@
 // for the index engine. In the cycle after acceptance (s1) we allocate the
 // slot in jl_rob and read the index, and over s2 to s4 one prefix-XOR network
 // over the seed rows gives the filter hash of every candidate length, so the
-// descriptor reaches jl_bf together with the index result.
+// descriptor reaches jl_bf together with the index result. Beside it we tell
+// jl_bf at which lengths the lookup repeats the one accepted before it, with
+// no engine write request in between.
 module jl_req (
     input wire clk,
     input wire rst_n,
@@ -32,11 +34,19 @@ module jl_req (
     output wire [15:0] req_idx_rd_top16,
     input  wire        idx_req_hold_req,
 
+    input wire upd_idx_op_req,
+    input wire upd_bf_wr_req,
+    input wire upd_bf_init_req,
+    input wire upd_prb_req,
+    input wire upd_prb_write,
+    input wire upd_prb_init_req,
+
     output wire               req_bf_valid,
     output wire [        6:0] req_bf_slot,
     output wire               req_bf_family,
     output wire [       63:0] req_bf_prefix,
     output wire [(48*53)-1:0] req_bf_hash,
+    output wire [       47:0] req_bf_same,
 
     output wire req_stat_accept,
     output wire req_stat_hold,
@@ -187,6 +197,26 @@ module jl_req (
   assign req_stat_stall_credit = req_stat_credit_q;
   assign req_stat_stall_buf    = req_stat_buf_q;
 
+  // No engine write request since the previous acceptance. A request level
+  // covers its unit's RAM write, so a quiet interval has no on-chip write.
+  reg  req_quiet_q;
+  wire req_write_busy;
+  wire req_clean;
+
+  assign req_write_busy = upd_idx_op_req || upd_bf_wr_req || upd_bf_init_req ||
+      (upd_prb_req && upd_prb_write) || upd_prb_init_req;
+  assign req_clean = req_quiet_q && !req_write_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_quiet_q <= 1'b0;
+    end else if (req_accept) begin
+      req_quiet_q <= !req_write_busy;
+    end else begin
+      req_quiet_q <= req_clean;
+    end
+  end
+
   // pipeline valids
   reg req_valid_s1;
   reg req_valid_s2;
@@ -221,6 +251,9 @@ module jl_req (
   reg [JL_SLOT_W-1:0] req_slot_s4;
   reg                 req_family_s4;
   reg [ JL_PFX_W-1:0] req_prefix_s4;
+  reg                 req_clean_s1;
+  reg                 req_clean_s2;
+  reg                 req_clean_s3;
 
   always @(posedge clk) begin
     if (req_accept) begin
@@ -228,16 +261,19 @@ module jl_req (
       req_tag_s1    <= in_tag;
       req_family_s1 <= in_family;
       req_prefix_s1 <= in_prefix;
+      req_clean_s1  <= req_clean;
     end
     if (req_valid_s1) begin
       req_slot_s2   <= req_slot_s1;
       req_family_s2 <= req_family_s1;
       req_prefix_s2 <= req_prefix_s1;
+      req_clean_s2  <= req_clean_s1;
     end
     if (req_valid_s2) begin
       req_slot_s3   <= req_slot_s2;
       req_family_s3 <= req_family_s2;
       req_prefix_s3 <= req_prefix_s2;
+      req_clean_s3  <= req_clean_s2;
     end
     if (req_valid_s3) begin
       req_slot_s4   <= req_slot_s3;
@@ -392,7 +428,47 @@ module jl_req (
     req_hash_s4 <= req_hash;
   end
 
+  // Same-lookup compare at s3 against the lookup that passed s3 before.
+  // Bit i is set when the prefixes agree on their top 17 + i bits.
+  reg                 req_last_valid_q;
+  reg                 req_last_family_q;
+  reg [ JL_PFX_W-1:0] req_last_prefix_q;
+  reg [JL_NLONG-1:0]  req_same;
+  reg [JL_NLONG-1:0]  req_same_s4;
+  reg [ JL_PFX_W-1:0] req_differ;
+  reg                 req_agree;
+  integer             n;
+
+  always @* begin
+    req_differ = req_prefix_s3 ^ req_last_prefix_q;
+    req_agree  = req_last_valid_q && req_clean_s3 && (req_family_s3 == req_last_family_q);
+    for (n = 0; n < JL_SHORT_MAX; n = n + 1) begin
+      req_agree = req_agree && !req_differ[JL_PFX_W-1-n];
+    end
+    for (n = 0; n < JL_NLONG; n = n + 1) begin
+      req_agree   = req_agree && !req_differ[JL_PFX_W-1-JL_SHORT_MAX-n];
+      req_same[n] = req_agree;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_last_valid_q <= 1'b0;
+    end else if (req_valid_s3) begin
+      req_last_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_valid_s3) begin
+      req_last_family_q <= req_family_s3;
+      req_last_prefix_q <= req_prefix_s3;
+    end
+    req_same_s4 <= req_same;
+  end
+
   assign req_bf_valid  = req_valid_s4;
+  assign req_bf_same   = req_same_s4;
   assign req_bf_slot   = req_slot_s4;
   assign req_bf_family = req_family_s4;
   assign req_bf_prefix = req_prefix_s4;

@@ -136,6 +136,7 @@ module jl_top #(
   wire                          req_bf_family;
   wire [        JL_PFX_W-1:0]   req_bf_prefix;
   wire [JL_NLONG*JL_H_BF_W-1:0] req_bf_hash;
+  wire [        JL_NLONG-1:0]   req_bf_same;
   wire                          idx_bf_valid;
   wire                          idx_bf_short_valid;
   wire [       JL_SLEN_W-1:0]   idx_bf_short_len;
@@ -215,6 +216,7 @@ module jl_top #(
   wire [                63:0]   idx_err_rec;
   wire                          bf_err_valid;
   wire [                63:0]   bf_err_rec;
+  wire [                 5:0]   bf_err_drops;
   wire                          prb_err_valid;
   wire [                63:0]   prb_err_rec;
   wire                          upd_err_valid;
@@ -270,11 +272,18 @@ module jl_top #(
       .req_idx_rd_family    (req_idx_rd_family),
       .req_idx_rd_top16     (req_idx_rd_top16),
       .idx_req_hold_req     (idx_req_hold_req),
+      .upd_idx_op_req       (upd_idx_op_req),
+      .upd_bf_wr_req        (upd_bf_wr_req),
+      .upd_bf_init_req      (upd_bf_init_req),
+      .upd_prb_req          (upd_prb_req),
+      .upd_prb_write        (upd_prb_write),
+      .upd_prb_init_req     (upd_prb_init_req),
       .req_bf_valid         (req_bf_valid),
       .req_bf_slot          (req_bf_slot),
       .req_bf_family        (req_bf_family),
       .req_bf_prefix        (req_bf_prefix),
       .req_bf_hash          (req_bf_hash),
+      .req_bf_same          (req_bf_same),
       .req_stat_accept      (req_stat_accept),
       .req_stat_hold        (req_stat_hold),
       .req_stat_stall_slot  (req_stat_stall_slot),
@@ -324,6 +333,7 @@ module jl_top #(
       .req_bf_family       (req_bf_family),
       .req_bf_prefix       (req_bf_prefix),
       .req_bf_hash         (req_bf_hash),
+      .req_bf_same         (req_bf_same),
       .idx_bf_valid        (idx_bf_valid),
       .idx_bf_short_valid  (idx_bf_short_valid),
       .idx_bf_short_len    (idx_bf_short_len),
@@ -358,6 +368,7 @@ module jl_top #(
       .bf_upd_perr_word    (bf_upd_perr_word),
       .bf_err_valid        (bf_err_valid),
       .bf_err_rec          (bf_err_rec),
+      .bf_err_drops        (bf_err_drops),
       .bf_stat_queries     (bf_stat_queries),
       .bf_stat_positives   (bf_stat_positives),
       .bf_stat_bypass      (bf_stat_bypass)
@@ -581,6 +592,7 @@ module jl_top #(
       .idx_err_drop         (idx_err_drop),
       .bf_err_valid         (bf_err_valid),
       .bf_err_rec           (bf_err_rec),
+      .bf_err_drops         (bf_err_drops),
       .prb_err_valid        (prb_err_valid),
       .prb_err_rec          (prb_err_rec),
       .prb_err_drop         (prb_err_drop),

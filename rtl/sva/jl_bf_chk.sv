@@ -1,4 +1,5 @@
-// Assertions of jl_bf: credits, queues, order and engine handshakes
+// Assertions of jl_bf and its banks: credits, queues, answers, order and
+// engine handshakes
 module jl_bf_chk #(
     parameter BF_WORD_AW = 12,
     parameter RA_AW = 4
@@ -29,27 +30,31 @@ module jl_bf_chk #(
     input wire                  upd_bf_perr_ready,
     input wire [           4:0] bf_upd_perr_bank,
     input wire [BF_WORD_AW-1:0] bf_upd_perr_word,
+    input wire                  bf_err_valid,
+    input wire [           5:0] bf_err_drops,
 
-    input wire [            3:0] bf_buf_count,
-    input wire                   bf_take,
-    input wire                   bf_ra_ready,
-    input wire [        RA_AW:0] bf_ra_occupancy,
-    input wire [           63:0] bf_stg_valid,
-    input wire [ (64*RA_AW)-1:0] bf_stg_id,
-    input wire [     (64*6)-1:0] bf_stg_len,
-    input wire [     (32*4)-1:0] bf_space,
-    input wire [     (32*4)-1:0] bf_freed,
-    input wire [     (32*8)-1:0] bf_occupied,
-    input wire [          255:0] bf_ans_valid,
-    input wire [(256*RA_AW)-1:0] bf_ans_id,
-    input wire [    (256*6)-1:0] bf_ans_len,
-    input wire [            2:0] bf_perr_count
+    input wire [                 3:0] bf_buf_count,
+    input wire                        bf_take,
+    input wire                        bf_ra_ready,
+    input wire [             RA_AW:0] bf_ra_occupancy,
+    input wire [(1<<RA_AW)*8-1:0]     bf_ra_pending,
+    input wire                        bf_ra_release,
+    input wire [           RA_AW-1:0] bf_ra_head,
+    input wire [                63:0] bf_stg_valid,
+    input wire [  (64*(RA_AW+3))-1:0] bf_stg_tag,
+    input wire [              (32*4)-1:0] bf_space,
+    input wire [              (32*2)-1:0] bf_freed,
+    input wire [              (32*8)-1:0] bf_occupied,
+    input wire [                63:0] bf_ans_valid,
+    input wire [  (64*(RA_AW+3))-1:0] bf_ans_tag,
+    input wire [                31:0] bf_perr,
+    input wire [                 2:0] bf_perr_count
 );
 
   localparam BUF_DEPTH = 8;
   localparam QUEUE_DEPTH = 8;
   localparam RA_DEPTH = 1 << RA_AW;
-  localparam NL = 48;
+  localparam TAG_W = RA_AW + 3;
 
   // input buffer credits
   int buf_used;
@@ -82,14 +87,14 @@ module jl_bf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bf_ra_occupancy <= RA_DEPTH)
   else $error("reassembly window over its depth");
 
-  // bank queues: credit count, occupancy and incoming queries add up to the depth
+  // bank queues: room count, occupancy, staged queries and freed entries add up to the depth
   logic [31:0] bank_ok;
   logic [31:0] bank_room_ok;
   always_comb begin
     for (int b = 0; b < 32; b++) begin
       automatic int occ = $countones(bf_occupied[b*8+:8]);
       automatic int stg = $countones(bf_stg_valid[b*2+:2]);
-      bank_ok[b] = (int'(bf_space[b*4+:4]) + occ + stg + int'(bf_freed[b*4+:4]) == QUEUE_DEPTH);
+      bank_ok[b] = (int'(bf_space[b*4+:4]) + occ + stg + int'(bf_freed[b*2+:2]) == QUEUE_DEPTH);
       bank_room_ok[b] = (occ + stg <= QUEUE_DEPTH) && !(bf_stg_valid[b*2+1] && !bf_stg_valid[b*2]);
     end
   end
@@ -102,36 +107,42 @@ module jl_bf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bank_room_ok == 32'hFFFF_FFFF)
   else $error("bank queue written without room: %h", bank_room_ok);
 
-  // every query is issued once and answered once
-  bit outstanding  [RA_DEPTH][NL];
+  // every query is issued once and answered once, and an entry leaves
+  // reassembly only when none of its queries is outstanding
+  bit outstanding[RA_DEPTH*8];
   bit dup_issue;
   bit stray_answer;
+  bit early_release;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      foreach (outstanding[e, l]) outstanding[e][l] = 1'b0;
+      foreach (outstanding[t]) outstanding[t] = 1'b0;
       dup_issue <= 1'b0;
       stray_answer <= 1'b0;
+      early_release <= 1'b0;
     end else begin
       automatic bit dup = 1'b0;
       automatic bit stray = 1'b0;
-      for (int a = 0; a < 256; a++) begin
+      automatic bit early = 1'b0;
+      for (int a = 0; a < 64; a++) begin
         if (bf_ans_valid[a]) begin
-          automatic int e = bf_ans_id[a*RA_AW+:RA_AW];
-          automatic int l = bf_ans_len[a*6+:6];
-          if (!outstanding[e][l]) stray = 1'b1;
-          outstanding[e][l] = 1'b0;
+          automatic int t = bf_ans_tag[a*TAG_W+:TAG_W];
+          if (!outstanding[t]) stray = 1'b1;
+          outstanding[t] = 1'b0;
         end
+      end
+      if (bf_ra_release) begin
+        for (int s = 0; s < 8; s++) if (outstanding[bf_ra_head*8+s]) early = 1'b1;
       end
       for (int p = 0; p < 64; p++) begin
         if (bf_stg_valid[p]) begin
-          automatic int e = bf_stg_id[p*RA_AW+:RA_AW];
-          automatic int l = bf_stg_len[p*6+:6];
-          if (outstanding[e][l]) dup = 1'b1;
-          outstanding[e][l] = 1'b1;
+          automatic int t = bf_stg_tag[p*TAG_W+:TAG_W];
+          if (outstanding[t]) dup = 1'b1;
+          outstanding[t] = 1'b1;
         end
       end
       dup_issue <= dup;
       stray_answer <= stray;
+      early_release <= early;
     end
   end
 
@@ -142,6 +153,24 @@ module jl_bf_chk #(
   a_answer_once :
   assert property (@(posedge clk) disable iff (!rst_n) !stray_answer)
   else $error("answer for a query not outstanding");
+
+  a_release_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !early_release)
+  else $error("lookup released with a query outstanding");
+
+  logic [7:0] head_hits;
+  always_comb begin
+    head_hits = '0;
+    for (int a = 0; a < 64; a++) begin
+      if (bf_ans_valid[a] && bf_ans_tag[a*TAG_W+3+:RA_AW] == bf_ra_head)
+        head_hits[bf_ans_tag[a*TAG_W+:3]] = 1'b1;
+    end
+  end
+
+  a_release_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_ra_release |-> (bf_ra_pending[bf_ra_head*8+:8] & ~head_hits) == 8'd0)
+  else $error("lookup released with a slot pending");
 
   // results leave in arrival order, one a cycle
   logic [6:0] order_q[$];
@@ -238,7 +267,13 @@ module jl_bf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) upd_bf_init_req |-> !req_bf_valid)
   else $error("lookup during initialisation");
 
-  // parity report queue
+  // parity: one record a cycle, the rest of the cycle counted
+  a_err_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_err_valid == $past(bf_perr != 32'd0) &&
+      int'(bf_err_drops) == ($past(bf_perr != 32'd0) ? $countones($past(bf_perr)) - 1 : 0))
+  else $error("parity errors of one cycle not logged or counted");
+
   a_perr_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bf_perr_count <= 3'd4)
   else $error("parity report queue over its depth");
@@ -252,6 +287,115 @@ module jl_bf_chk #(
       bf_upd_perr_word
   ))
   else $error("parity report changed while waiting");
+
+endmodule
+
+// One bank: port use, room, which word answers which query, and the rate
+module jl_bf_bank_chk #(
+    parameter BF_WORD_AW = 12,
+    parameter TAG_W = 7
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [               1:0] in_valid,
+    input wire [(2*BF_WORD_AW)-1:0] in_word,
+    input wire [            7:0] bk_valid_q,
+    input wire [            7:0] bk_read_q,
+    input wire [            7:0] bk_give0,
+    input wire [            7:0] bk_give1,
+    input wire [(8*BF_WORD_AW)-1:0] bk_word_q,
+    input wire [         (8*36)-1:0] bk_bits_q,
+    input wire                   bk_read,
+    input wire                   bk_rd_b_q,
+    input wire [BF_WORD_AW-1:0]  ram_addr,
+    input wire [            64:0] ram_rdata,
+    input wire                   ram_en,
+    input wire                   ram_we,
+    input wire [             1:0] ans_valid_q,
+    input wire [             1:0] ans_pos_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_port_order :
+  assert property (in_valid[1] |-> in_valid[0])
+  else $error("bank port 1 used without port 0");
+
+  a_room :
+  assert property ($countones(bk_valid_q) + $countones(in_valid) <= 8)
+  else $error("bank queue overrun");
+
+  a_read_valid :
+  assert property ((bk_read_q & ~bk_valid_q) == 8'd0)
+  else $error("read state on a free entry");
+
+  a_read_is_ram_read :
+  assert property (bk_read |-> ram_en && !ram_we)
+  else $error("read without a RAM read");
+
+  // the word of the group in delivery, as the model sees it
+  logic [BF_WORD_AW-1:0] grp_word;
+  logic [64:0] grp_data;
+  always @(posedge clk) begin
+    if (bk_read) grp_word <= ram_addr;
+    if (bk_rd_b_q) grp_data <= ram_rdata;
+  end
+  wire [64:0] test_data = bk_rd_b_q ? ram_rdata : grp_data;
+
+  // expected answers and word check, from the entries and the model's data
+  logic exp_pos0;
+  logic exp_pos1;
+  logic word_ok;
+  always_comb begin
+    exp_pos0 = 1'b0;
+    exp_pos1 = 1'b0;
+    word_ok  = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      if (bk_give0[i] || bk_give1[i]) begin
+        automatic logic all_set = 1'b1;
+        for (int k = 0; k < 6; k++) if (!test_data[bk_bits_q[i*36+k*6+:6]]) all_set = 1'b0;
+        if (bk_give0[i]) exp_pos0 = (^test_data) || all_set;
+        if (bk_give1[i]) exp_pos1 = (^test_data) || all_set;
+        if (bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] != grp_word) word_ok = 1'b0;
+      end
+    end
+  end
+
+  a_answer_word :
+  assert property (word_ok)
+  else $error("a read answered a query for another word");
+
+  a_answer_value0 :
+  assert property (bk_give0 != 8'd0 |=> ans_valid_q[0] && ans_pos_q[0] == $past(exp_pos0))
+  else $error("answer 0 differs from the bits of its word");
+
+  a_answer_value1 :
+  assert property (bk_give1 != 8'd0 |=> ans_valid_q[1] && ans_pos_q[1] == $past(exp_pos1))
+  else $error("answer 1 differs from the bits of its word");
+
+  a_parity_positive :
+  assert property ((bk_give0 != 8'd0) && ^test_data |=> ans_pos_q[0])
+  else $error("bad parity answered negative");
+
+  a_give_read :
+  assert property (((bk_give0 | bk_give1) & ~bk_read_q) == 8'd0)
+  else $error("answer for an entry that was not read");
+
+  // a read query is answered within four cycles, two a cycle
+  genvar gi;
+  generate
+    for (gi = 0; gi < 8; gi++) begin : g_entry
+      a_answer_rate :
+      assert property (bk_read_q[gi] |-> ##[0:3] (bk_give0[gi] || bk_give1[gi]))
+      else $error("read query %0d not answered in four cycles", gi);
+    end
+  endgenerate
+
+  c_group_three :
+  cover property ($countones(bk_read_q) >= 3);
 
 endmodule
 
@@ -283,18 +427,46 @@ bind jl_bf jl_bf_chk #(
     .upd_bf_perr_ready (upd_bf_perr_ready),
     .bf_upd_perr_bank  (bf_upd_perr_bank),
     .bf_upd_perr_word  (bf_upd_perr_word),
+    .bf_err_valid      (bf_err_valid),
+    .bf_err_drops      (bf_err_drops),
     .bf_buf_count      (bf_buf_count),
     .bf_take           (bf_take),
     .bf_ra_ready       (bf_ra_ready),
     .bf_ra_occupancy   (bf_ra_occupancy),
+    .bf_ra_pending     (bf_ra_pending),
+    .bf_ra_release     (u_reasm.ra_release),
+    .bf_ra_head        (u_reasm.ra_head),
     .bf_stg_valid      (bf_stg_valid),
-    .bf_stg_id         (bf_stg_id),
-    .bf_stg_len        (bf_stg_len),
+    .bf_stg_tag        (bf_stg_tag),
     .bf_space          (bf_space),
     .bf_freed          (bf_freed),
     .bf_occupied       (bf_occupied),
     .bf_ans_valid      (bf_ans_valid),
-    .bf_ans_id         (bf_ans_id),
-    .bf_ans_len        (bf_ans_len),
+    .bf_ans_tag        (bf_ans_tag),
+    .bf_perr           (bf_perr),
     .bf_perr_count     (bf_perr_count)
+);
+
+bind jl_bf_bank jl_bf_bank_chk #(
+    .BF_WORD_AW(BF_WORD_AW),
+    .TAG_W     (TAG_W)
+) u_bank_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_word    (in_word),
+    .bk_valid_q (bk_valid_q),
+    .bk_read_q  (bk_read_q),
+    .bk_give0   (bk_give0),
+    .bk_give1   (bk_give1),
+    .bk_word_q  (bk_word_q),
+    .bk_bits_q  (bk_bits_q),
+    .bk_read    (bk_read),
+    .bk_rd_b_q  (bk_rd_b_q),
+    .ram_addr   (ram_addr),
+    .ram_rdata  (ram_rdata),
+    .ram_en     (ram_en),
+    .ram_we     (ram_we),
+    .ans_valid_q(ans_valid_q),
+    .ans_pos_q  (ans_pos_q)
 );

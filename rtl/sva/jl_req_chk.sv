@@ -30,7 +30,16 @@ module jl_req_chk (
     input logic       req_idx_rd_valid,
     input logic       req_bf_valid,
     input logic [6:0] req_bf_slot,
-    input logic       req_stat_hold
+    input logic       req_stat_hold,
+
+    input logic [159:0] s_lkp_tdata,
+    input logic         upd_idx_op_req,
+    input logic         upd_bf_wr_req,
+    input logic         upd_bf_init_req,
+    input logic         upd_prb_req,
+    input logic         upd_prb_write,
+    input logic         upd_prb_init_req,
+    input logic [ 47:0] req_bf_same
 );
 
   localparam logic [7:0] SLOTS = 8'd128;
@@ -155,6 +164,71 @@ module jl_req_chk (
   c_full :
   cover property (s_lkp_tvalid && req_inflight_q == SLOTS);
 
+
+  // Same-lookup bits: set only where the prefix and family repeat the
+  // previous acceptance, and only when no engine write request was up from
+  // that acceptance to this one.
+  typedef struct {
+    logic        family;
+    logic [63:0] prefix;
+    logic        quiet;
+  } same_rec_t;
+  same_rec_t same_q[$];
+  longint    cycle_count;
+  longint    last_write_cycle;
+  longint    last_accept_cycle;
+  logic      last_family;
+  logic [63:0] last_prefix;
+  logic      have_last;
+  logic      same_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_q.delete();
+      cycle_count <= 0;
+      last_write_cycle <= 0;
+      last_accept_cycle <= 0;
+      have_last <= 1'b0;
+      same_ok <= 1'b1;
+    end else begin
+      automatic logic writing = upd_idx_op_req || upd_bf_wr_req || upd_bf_init_req ||
+          (upd_prb_req && upd_prb_write) || upd_prb_init_req;
+      automatic longint last_w = writing ? cycle_count : last_write_cycle;
+      automatic logic ok = 1'b1;
+      cycle_count <= cycle_count + 1;
+      last_write_cycle <= last_w;
+      if (req_bf_valid && same_q.size() != 0) begin
+        automatic same_rec_t r = same_q.pop_front();
+        for (int i = 0; i < 48; i++) begin
+          if (req_bf_same[i]) begin
+            automatic logic [63:0] top = ~(64'hFFFF_FFFF_FFFF_FFFF >> (17 + i));
+            if (!r.quiet || ((r.prefix ^ last_prefix) & top) != 0 || r.family != last_family)
+              ok = 1'b0;
+          end
+        end
+        last_prefix <= r.prefix;
+        last_family <= r.family;
+      end
+      same_ok <= ok;
+      if (req_accept) begin
+        automatic same_rec_t n;
+        n.family = s_lkp_tdata[144];
+        n.prefix = n.family ? s_lkp_tdata[127:64] : {s_lkp_tdata[31:0], 32'd0};
+        n.quiet = have_last && (last_w < last_accept_cycle);
+        same_q.push_back(n);
+        last_accept_cycle <= cycle_count;
+        have_last <= 1'b1;
+      end
+    end
+  end
+
+  a_same_rule :
+  assert property (same_ok)
+  else $error("same-lookup bit set across a write request or a different prefix");
+
+  c_same :
+  cover property (req_bf_valid && req_bf_same != 48'd0);
+
 endmodule
 
 bind jl_req jl_req_chk u_chk (
@@ -183,5 +257,13 @@ bind jl_req jl_req_chk u_chk (
     .req_idx_rd_valid   (req_idx_rd_valid),
     .req_bf_valid       (req_bf_valid),
     .req_bf_slot        (req_bf_slot),
-    .req_stat_hold      (req_stat_hold)
+    .req_stat_hold      (req_stat_hold),
+    .s_lkp_tdata        (s_lkp_tdata),
+    .upd_idx_op_req     (upd_idx_op_req),
+    .upd_bf_wr_req      (upd_bf_wr_req),
+    .upd_bf_init_req    (upd_bf_init_req),
+    .upd_prb_req        (upd_prb_req),
+    .upd_prb_write      (upd_prb_write),
+    .upd_prb_init_req   (upd_prb_init_req),
+    .req_bf_same        (req_bf_same)
 );

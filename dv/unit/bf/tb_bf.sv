@@ -24,6 +24,7 @@ module tb;
     bit [19:0]      short_nh;
     bit [NL-1:0]    mask;
     bit             unc;
+    bit [NL-1:0]    same;
   } lookup_t;
 
   typedef struct {
@@ -33,6 +34,8 @@ module tb;
     longint      arrive;
     bit          has_query;
     bit [NL-1:0] amb;
+    bit          follow;
+    int          queries;
   } expect_t;
 
   // clock and reset
@@ -46,6 +49,7 @@ module tb;
   logic             req_bf_family = 1'b0;
   logic [     63:0] req_bf_prefix = '0;
   logic [NL*HW-1:0] req_bf_hash = '0;
+  logic [     47:0] req_bf_same = '0;
   logic             idx_bf_valid = 1'b0;
   logic             idx_bf_short_valid = 1'b0;
   logic [      4:0] idx_bf_short_len = '0;
@@ -80,6 +84,7 @@ module tb;
   wire  [   AW-1:0] bf_upd_perr_word;
   wire              bf_err_valid;
   wire  [     63:0] bf_err_rec;
+  wire  [      5:0] bf_err_drops;
   wire  [      6:0] bf_stat_queries;
   wire  [      6:0] bf_stat_positives;
   wire              bf_stat_bypass;
@@ -94,6 +99,7 @@ module tb;
       .req_bf_family       (req_bf_family),
       .req_bf_prefix       (req_bf_prefix),
       .req_bf_hash         (req_bf_hash),
+      .req_bf_same         (req_bf_same),
       .idx_bf_valid        (idx_bf_valid),
       .idx_bf_short_valid  (idx_bf_short_valid),
       .idx_bf_short_len    (idx_bf_short_len),
@@ -128,6 +134,7 @@ module tb;
       .bf_upd_perr_word    (bf_upd_perr_word),
       .bf_err_valid        (bf_err_valid),
       .bf_err_rec          (bf_err_rec),
+      .bf_err_drops        (bf_err_drops),
       .bf_stat_queries     (bf_stat_queries),
       .bf_stat_positives   (bf_stat_positives),
       .bf_stat_bypass      (bf_stat_bypass)
@@ -173,6 +180,15 @@ module tb;
     return d;
   endfunction
 
+  localparam SLOTS = 8;
+
+  function automatic bit [NL-1:0] queried_of(lookup_t lk);
+    bit [NL-1:0] eff = lk.mask;
+    if (!lk.family) eff[NL-1:16] = '0;
+    if (lk.unc) eff = '0;
+    return eff;
+  endfunction
+
   // expected answer of one lookup
   function automatic bit word_positive(logic [64:0] w, bit [HW-1:0] h);
     bit all_set = 1'b1;
@@ -189,11 +205,14 @@ module tb;
     e.lk  = lk;
     e.pos = '0;
     e.amb = '0;
-    eff   = lk.mask;
-    if (!lk.family) eff[NL-1:16] = '0;
-    if (lk.unc) eff = '0;
-    for (int i = 0; i < NL; i++) begin
-      if (eff[i]) begin
+    eff   = queried_of(lk);
+    e.queries = 0;
+    for (int i = NL - 1; i >= 0; i--) begin
+      if (eff[i] && e.queries == SLOTS) begin
+        // queried lengths past the eighth are positive without a query
+        e.pos[i] = 1'b1;
+      end else if (eff[i]) begin
+        e.queries++;
         h = lk.hash[i*HW+:HW];
         b = h[4:0];
         w = h[16:5] % WORDS;
@@ -328,19 +347,52 @@ module tb;
   longint expect_query_sum;
   int errors;
 
+  // The request unit's same-lookup bits: prefix and family equal to the
+  // previous acceptance at the top 17 + i bits, with no engine write request
+  // from that acceptance to this one. other_write stands for the index and
+  // hash-table requests, which this testbench does not otherwise drive.
+  logic other_write = 1'b0;
+  bit fe_quiet;
+  bit fe_have_last;
+  bit fe_last_family;
+  bit [63:0] fe_last_prefix;
+  bit [NL-1:0] fe_prev_queried;
+  bit [NL-1:0] last_released_pos;
+  longint follower_count;
+
+  function automatic bit [NL-1:0] same_bits(lookup_t lk, bit clean);
+    bit [NL-1:0] r = '0;
+    for (int i = 0; i < NL; i++) begin
+      automatic bit [63:0] top = ~(64'hFFFF_FFFF_FFFF_FFFF >> (17 + i));
+      r[i] = clean && fe_have_last && (lk.family == fe_last_family) &&
+          (((lk.prefix ^ fe_last_prefix) & top) == 0);
+    end
+    return r;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       credits <= BUF_CREDITS;
+      fe_quiet <= 1'b0;
+      fe_have_last <= 1'b0;
+      fe_prev_queried <= '0;
       for (int i = 0; i < FE_DELAY; i++) fe_valid[i] <= 1'b0;
       req_bf_valid <= 1'b0;
       idx_bf_valid <= 1'b0;
     end else begin
       automatic bit accept = (gen_enable != 0) && (credits > 0);
+      automatic bit busy = upd_bf_wr_req || upd_bf_init_req || other_write;
       automatic lookup_t lk;
       automatic expect_t e;
       credits <= credits - accept + bf_req_buf_free;
+      if (accept) fe_quiet <= !busy;
+      else if (busy) fe_quiet <= 1'b0;
       if (accept) begin
         lk = make_lookup();
+        lk.same = same_bits(lk, fe_quiet && !busy);
+        fe_have_last <= 1'b1;
+        fe_last_family <= lk.family;
+        fe_last_prefix <= lk.prefix;
         next_slot <= next_slot + 1;
         fe_lk[0]  <= lk;
         accepted++;
@@ -358,6 +410,7 @@ module tb;
         req_bf_family <= lk.family;
         req_bf_prefix <= lk.prefix;
         req_bf_hash <= lk.hash;
+        req_bf_same <= lk.same;
         idx_bf_short_valid <= lk.short_valid;
         idx_bf_short_len <= lk.short_len;
         idx_bf_short_nh <= lk.short_nh;
@@ -365,9 +418,17 @@ module tb;
         idx_bf_uncorrectable <= lk.unc;
         e = model_lookup(lk);
         e.arrive = cycle + 1;
+        e.follow = (queried_of(lk) != '0) && (queried_of(lk) == fe_prev_queried) &&
+            ((queried_of(lk) & ~lk.same) == '0);
+        fe_prev_queried <= queried_of(lk);
+        if (e.follow) begin
+          e.has_query = 1'b0;
+          e.queries = 0;
+          follower_count++;
+        end
         sb.push_back(e);
         reserved_sum += lk.family ? 48 : 16;
-        expect_query_sum += lk.unc ? 0 : $countones(lk.family ? lk.mask : (lk.mask & 48'hFFFF));
+        expect_query_sum += e.queries;
       end else begin
         req_bf_hash <= 'x;
         idx_bf_mask <= 'x;
@@ -376,9 +437,14 @@ module tb;
   end
 
   // scoreboard
+  // arrival cycles, sampled at the clock like the results
+  longint arrive_q[$];
+  longint latency_max_unloaded;
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      if (idx_bf_valid) arrive_q.push_back(cycle);
       credit_sum += bf_req_pcredit_ret;
       stat_query_sum += bf_stat_queries;
       stat_pos_sum += bf_stat_positives;
@@ -397,7 +463,14 @@ module tb;
           errors++;
         end else begin
           e = sb.pop_front();
+          e.arrive = arrive_q.pop_front();
           if (e.has_query && cycle - e.arrive < latency_min) latency_min = cycle - e.arrive;
+          if (e.follow && (bf_prb_valid ? bf_prb_pos : '0) !== last_released_pos) begin
+            $error("slot %0d: follower pos %h, leader released %h", e.lk.slot,
+                   bf_prb_valid ? bf_prb_pos : '0, last_released_pos);
+            errors++;
+          end
+          last_released_pos = bf_prb_valid ? bf_prb_pos : '0;
           if (bf_prb_valid) begin
             pos_sum += $countones(bf_prb_pos);
             if (e.amb != '0) either_count++;
@@ -435,10 +508,16 @@ module tb;
   int perr_reports;
   int err_records;
   int bank_records[NB];
+  longint drop_sum;
+  bit reported[NB][WORDS];
+  int multi_bank_checks;
+  int blocked_checks;
   always @(posedge clk) begin
     if (rst_n) begin
+      drop_sum += bf_err_drops;
       if (bf_upd_perr_valid && upd_bf_perr_ready) begin
         perr_reports++;
+        reported[bf_upd_perr_bank][bf_upd_perr_word] = 1'b1;
         if (!bad_word[bf_upd_perr_bank][bf_upd_perr_word]) begin
           $error("parity report for a good word: bank %0d word %0d", bf_upd_perr_bank,
                  bf_upd_perr_word);
@@ -542,6 +621,7 @@ module tb;
     real rate_all48;
     real rate_mixed;
     real rate_parity;
+    real rate_same[5];
     int  wait_cycles;
     int  max_wait;
     int  init_cycles;
@@ -643,6 +723,96 @@ module tb;
     run_traffic(MODE_IDENTICAL, 2000, rate_identical);
     drain();
 
+    // identical streams with 2, 3 and 4 lengths in one bank: only the first
+    // lookup queries, and the stream runs at one lookup a cycle
+    for (int n = 2; n <= 4; n++) begin
+      automatic longint q0;
+      automatic int lengths[$];
+      fixed_lk = make_lookup();
+      fixed_lk.family = 1'b1;
+      fixed_lk.unc = 1'b0;
+      fixed_lk.mask = '0;
+      while (lengths.size() < n) begin
+        automatic int l = $urandom_range(NL - 1);
+        if (!fixed_lk.mask[l]) begin
+          fixed_lk.mask[l] = 1'b1;
+          lengths.push_back(l);
+        end
+      end
+      foreach (lengths[k]) begin
+        fixed_lk.hash[lengths[k]*HW+:5] = 5'd11;
+        fixed_lk.hash[lengths[k]*HW+5+:12] = 12'(100 * k + 3);
+      end
+      q0 = stat_query_sum;
+      run_traffic(MODE_IDENTICAL, 2000, rate_same[n]);
+      drain();
+      if (stat_query_sum - q0 != n) begin
+        $error("identical stream of %0d lengths in one bank issued %0d queries", n,
+               stat_query_sum - q0);
+        errors++;
+      end
+      if (rate_same[n] < 0.999) begin
+        $error("identical stream of %0d lengths in one bank ran at %0.4f lookups a cycle", n,
+               rate_same[n]);
+        errors++;
+      end
+    end
+
+    // An engine write between a leader and its follower stops the borrowing.
+    // The stream's word reads negative, the engine then sets every bit, and
+    // every lookup accepted after the write must see it.
+    begin
+      automatic int b = 23;
+      automatic int w = $urandom_range(WORDS - 1);
+      automatic longint q0;
+      automatic longint pos0;
+      fixed_lk = make_lookup();
+      fixed_lk.family = 1'b1;
+      fixed_lk.unc = 1'b0;
+      fixed_lk.mask = '0;
+      fixed_lk.mask[30] = 1'b1;
+      fixed_lk.hash[30*HW+:17] = {w[11:0], b[4:0]};
+      model[b][w] = with_parity(64'd0);
+      bd_bank = b;
+      bd_word = w;
+      ->ev_load_one;
+      #1;
+      q0 = stat_query_sum;
+      gen_mode = MODE_IDENTICAL;
+      gen_enable = 1;
+      repeat (200) @(posedge clk);
+      pos0 = pos_sum;
+      model_old[b][w] = model[b][w];
+      model[b][w] = with_parity('1);
+      changing[b][w] = 1'b1;
+      widen_outstanding(b, w);
+      engine_write(b, w, '1, wait_cycles);
+      repeat (200) @(posedge clk);
+      gen_enable = 0;
+      drain();
+      if (pos_sum - pos0 < 150 || stat_query_sum - q0 < 2) begin
+        $error("stream across a filter write: %0d positives after it, %0d queries", pos_sum - pos0,
+               stat_query_sum - q0);
+        errors++;
+      end
+
+      // index and hash-table write requests stop it as well
+      q0 = stat_query_sum;
+      gen_enable = 1;
+      repeat (100) @(posedge clk);
+      other_write <= 1'b1;
+      repeat (3) @(posedge clk);
+      other_write <= 1'b0;
+      repeat (100) @(posedge clk);
+      gen_enable = 0;
+      drain();
+      if (stat_query_sum - q0 < 2 || stat_query_sum - q0 > 6) begin
+        $error("stream across an index write request issued %0d queries", stat_query_sum - q0);
+        errors++;
+      end
+      blocked_checks++;
+    end
+
     // all 48 lengths
     run_traffic(MODE_ALL48, 2000, rate_all48);
     drain();
@@ -711,41 +881,91 @@ module tb;
     run_traffic(MODE_PARITY, 2000, rate_parity);
     drain();
 
-    // one lookup reading bad words in two banks gives one record for each
+    // bad words in several banks read in one cycle: one record, the rest counted
     for (int n = 0; n < 8; n++) begin
-      automatic int first = $urandom_range(bad_list_bank.size() - 1);
-      automatic int second = first;
-      automatic int bank_a = bad_list_bank[first];
-      automatic int bank_b;
-      automatic int before_a;
-      automatic int before_b;
-      automatic int before_all;
-      while (bad_list_bank[second] == bank_a) second = $urandom_range(bad_list_bank.size() - 1);
-      bank_b = bad_list_bank[second];
+      automatic int nbanks = 2 + (n % 4);
+      automatic int banks[$];
+      automatic int words[$];
+      automatic int before_records = err_records;
+      automatic longint before_drops = drop_sum;
+      while (banks.size() < nbanks) begin
+        automatic int b = $urandom_range(NB - 1);
+        automatic bit fresh = 1'b1;
+        foreach (banks[k]) if (banks[k] == b) fresh = 1'b0;
+        if (fresh) begin
+          automatic int w = $urandom_range(WORDS - 1);
+          banks.push_back(b);
+          words.push_back(w);
+          if (!bad_word[b][w]) begin
+            model[b][w][64] = ~model[b][w][64];
+            bad_word[b][w] = 1'b1;
+            bad_list_bank.push_back(b);
+            bad_list_word.push_back(w);
+            bd_bank = b;
+            bd_word = w;
+            ->ev_load_one;
+            #1;
+          end
+        end
+      end
       fixed_lk = make_lookup();
       fixed_lk.family = 1'b1;
       fixed_lk.unc = 1'b0;
       fixed_lk.mask = '0;
-      fixed_lk.mask[5] = 1'b1;
-      fixed_lk.mask[30] = 1'b1;
-      fixed_lk.hash[5*HW+:17] = {bad_list_word[first][11:0], bank_a[4:0]};
-      fixed_lk.hash[30*HW+:17] = {bad_list_word[second][11:0], bank_b[4:0]};
-      before_a = bank_records[bank_a];
-      before_b = bank_records[bank_b];
-      before_all = err_records;
+      foreach (banks[k]) begin
+        fixed_lk.mask[5+9*k] = 1'b1;
+        fixed_lk.hash[(5+9*k)*HW+:17] = {words[k][11:0], banks[k][4:0]};
+      end
       gen_mode = MODE_IDENTICAL;
       gen_enable <= 1;
       @(posedge clk);
       gen_enable <= 0;
       @(posedge clk);
       drain();
-      if (bank_records[bank_a] - before_a != 1 || bank_records[bank_b] - before_b != 1 ||
-          err_records - before_all != 2) begin
-        $error("banks %0d and %0d gave %0d and %0d records, %0d in all", bank_a, bank_b,
-               bank_records[bank_a] - before_a, bank_records[bank_b] - before_b,
-               err_records - before_all);
+      if (err_records - before_records != 1 || drop_sum - before_drops != nbanks - 1) begin
+        $error("%0d bad words read in one cycle gave %0d records and %0d counted drops", nbanks,
+               err_records - before_records, drop_sum - before_drops);
         errors++;
       end
+      multi_bank_checks++;
+    end
+
+    // Every bad word that was read reaches the engine. A report that found its
+    // bank's pending word taken comes back when the word is read again, so we
+    // read each word not yet reported again, a bounded number of times.
+    begin
+      automatic int rounds = 0;
+      automatic int missing;
+      do begin
+        missing = 0;
+        repeat (50) @(posedge clk);
+        foreach (bad_list_bank[n]) begin
+          automatic int b = bad_list_bank[n];
+          automatic int w = bad_list_word[n];
+          if (!reported[b][w]) begin
+            missing++;
+            fixed_lk = make_lookup();
+            fixed_lk.family = 1'b1;
+            fixed_lk.unc = 1'b0;
+            fixed_lk.mask = '0;
+            fixed_lk.mask[40] = 1'b1;
+            fixed_lk.hash[40*HW+:17] = {w[11:0], b[4:0]};
+            gen_mode = MODE_IDENTICAL;
+            gen_enable <= 1;
+            @(posedge clk);
+            gen_enable <= 0;
+            @(posedge clk);
+          end
+        end
+        drain();
+        rounds++;
+      end while (missing != 0 && rounds < 20);
+      if (missing != 0) begin
+        $error("%0d bad words never reported to the engine", missing);
+        errors++;
+      end
+      $display("parity: %0d bad words, all reported after %0d rounds of rereads", bad_list_bank.size(),
+               rounds);
     end
 
     // end checks
@@ -788,6 +1008,18 @@ module tb;
     $display("lookups that read a word while it was rewritten: %0d", either_count);
     $display("shortest latency of a lookup with queries, filter input to result: %0d cycles",
              latency_min);
+    $display("followers %0d; identical streams in one bank, lookups per cycle: 2 lengths %0.4f, 3 lengths %0.4f, 4 lengths %0.4f",
+             follower_count, rate_same[2], rate_same[3], rate_same[4]);
+    $display("parity checks of several banks in one cycle: %0d, counted drops %0d", multi_bank_checks,
+             drop_sum);
+    if (latency_min > 5) begin
+      $error("filter stage latency %0d cycles, more than 5", latency_min);
+      errors++;
+    end
+    if (blocked_checks != 1 || multi_bank_checks != 8 || follower_count == 0) begin
+      $error("a directed check did not run");
+      errors++;
+    end
     $display(
         "lookups per cycle: ordinary %0.3f, identical %0.3f, all 48 lengths %0.3f, mixed %0.3f, parity %0.3f",
         rate_ordinary, rate_identical, rate_all48, rate_mixed, rate_parity);

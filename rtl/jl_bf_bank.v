@@ -1,0 +1,312 @@
+// One filter bank's queue, read and test. Queries wait in eight entries.
+// When the bank may read, the oldest waiting query (an incoming one when
+// none waits) picks the word, and every waiting or incoming query for that
+// word is marked read. The word is tested against two read queries a cycle,
+// from the RAM output in the first cycle and from the held copy after, and
+// the bank reads again only when at most two read queries remain. An engine
+// write takes the RAM in a cycle without a read, or at once when urgent.
+module jl_bf_bank #(
+    parameter BF_WORD_AW = 12,
+    parameter TAG_W = 7
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [               1:0] in_valid,
+    input wire [(2*BF_WORD_AW)-1:0] in_word,
+    input wire [        (2*36)-1:0] in_bits,
+    input wire [     (2*TAG_W)-1:0] in_tag,
+
+    input  wire                  wr_req,
+    input  wire                  wr_urgent,
+    input  wire [BF_WORD_AW-1:0] wr_word,
+    input  wire [          63:0] wr_data,
+    output wire                  wr_claim,
+
+    input wire                  init_go,
+    input wire [BF_WORD_AW-1:0] init_addr,
+
+    output wire                  ram_en,
+    output wire                  ram_we,
+    output reg  [BF_WORD_AW-1:0] ram_addr,
+    output reg  [          64:0] ram_wdata,
+    input  wire [          64:0] ram_rdata,
+
+    output reg  [            1:0] ans_valid_q,
+    output reg  [            1:0] ans_pos_q,
+    output reg  [(2*TAG_W)-1:0] ans_tag_q,
+    output reg  [            1:0] freed_q,
+    output reg                    perr_q,
+    output reg  [ BF_WORD_AW-1:0] perr_word_q,
+    output wire [            7:0] occupied,
+    output wire [            7:0] read_state
+);
+
+  // the shared list holds every unit's constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "jl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam DEPTH = 8;
+  localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
+  localparam RAM_W = JL_BF_WORD_W + 1;
+
+  integer                      i;
+  integer                      j;
+  integer                      k;
+
+  // entries
+  reg     [         DEPTH-1:0] bk_valid_q;
+  reg     [         DEPTH-1:0] bk_read_q;
+  reg     [   DEPTH*DEPTH-1:0] bk_age_q;
+  reg     [DEPTH*BF_WORD_AW-1:0] bk_word_q;
+  reg     [  DEPTH*BITS_W-1:0] bk_bits_q;
+  reg     [   DEPTH*TAG_W-1:0] bk_tag_q;
+
+  // read in flight and held word
+  reg                          bk_rd_b_q;
+  reg     [         RAM_W-1:0] bk_held_q;
+  reg     [    BF_WORD_AW-1:0] bk_word_b_q;
+
+  reg     [         DEPTH-1:0] bk_wait;
+  reg     [         DEPTH-1:0] bk_oldest;
+  reg     [    BF_WORD_AW-1:0] bk_pick_word;
+  reg     [         DEPTH-1:0] bk_slot0;
+  reg     [         DEPTH-1:0] bk_slot1;
+  reg                          bk_seen;
+  reg                          bk_found;
+  reg     [         DEPTH-1:0] bk_cover;
+  reg     [               1:0] bk_in_cover;
+  reg     [   DEPTH*DEPTH-1:0] bk_age_next;
+  reg                          bk_two_left;
+
+  // answers
+  reg     [         DEPTH-1:0] bk_give0;
+  reg     [         DEPTH-1:0] bk_give1;
+  reg     [        BITS_W-1:0] bk_bits0;
+  reg     [        BITS_W-1:0] bk_bits1;
+  reg     [         TAG_W-1:0] bk_tag0;
+  reg     [         TAG_W-1:0] bk_tag1;
+  reg     [         RAM_W-1:0] bk_data;
+  reg                          bk_bad;
+  reg     [  JL_BF_WORD_W-1:0] bk_bits_word;
+  reg                          bk_set0;
+  reg                          bk_set1;
+
+  wire                         bk_any_wait;
+  wire                         bk_cand;
+  wire                         bk_read_ok;
+  wire                         bk_read;
+  wire                         bk_give_any0;
+  wire                         bk_give_any1;
+
+  assign occupied = bk_valid_q;
+  assign read_state = bk_read_q;
+
+  // the bank may read when the read queries left will all be answered this cycle
+  always @* begin
+    bk_wait = bk_valid_q & ~bk_read_q;
+    bk_two_left = 1'b1;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      for (j = i + 1; j < DEPTH; j = j + 1) begin
+        for (k = j + 1; k < DEPTH; k = k + 1) begin
+          if (bk_read_q[i] && bk_read_q[j] && bk_read_q[k]) begin
+            bk_two_left = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign bk_any_wait = |bk_wait;
+  assign bk_cand = bk_any_wait || in_valid[0];
+  assign bk_read_ok = bk_two_left && !init_go;
+  assign wr_claim = wr_req && !init_go && (!bk_cand || !bk_two_left || wr_urgent);
+  assign bk_read = bk_cand && bk_read_ok && !wr_claim;
+  assign ram_en = init_go || wr_claim || bk_read;
+  assign ram_we = init_go || wr_claim;
+
+  // word to read: the oldest waiting query, else the first incoming one
+  always @* begin
+    bk_pick_word = {BF_WORD_AW{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      bk_oldest[i] = bk_wait[i];
+      for (j = 0; j < DEPTH; j = j + 1) begin
+        if (bk_wait[j] && bk_age_q[j*DEPTH+i]) begin
+          bk_oldest[i] = 1'b0;
+        end
+      end
+      if (bk_oldest[i]) begin
+        bk_pick_word = bk_pick_word | bk_word_q[i*BF_WORD_AW+:BF_WORD_AW];
+      end
+    end
+    if (!bk_any_wait) begin
+      bk_pick_word = in_word[0+:BF_WORD_AW];
+    end
+  end
+
+  // free entries for the incoming queries
+  always @* begin
+    bk_slot0 = {DEPTH{1'b0}};
+    bk_slot1 = {DEPTH{1'b0}};
+    bk_seen  = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (!bk_valid_q[i] && !bk_seen) begin
+        bk_slot0[i] = 1'b1;
+        bk_seen = 1'b1;
+      end
+    end
+    bk_seen = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (!bk_valid_q[i] && !bk_slot0[i] && !bk_seen) begin
+        bk_slot1[i] = 1'b1;
+        bk_seen = 1'b1;
+      end
+    end
+    if (!in_valid[0]) begin
+      bk_slot0 = {DEPTH{1'b0}};
+    end
+    if (!in_valid[1]) begin
+      bk_slot1 = {DEPTH{1'b0}};
+    end
+  end
+
+  // the group of this read
+  always @* begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      bk_cover[i] = bk_read && bk_wait[i] &&
+          (bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
+    end
+    bk_in_cover[0] = bk_read && in_valid[0] && (in_word[0+:BF_WORD_AW] == bk_pick_word);
+    bk_in_cover[1] = bk_read && in_valid[1] &&
+        (in_word[BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
+  end
+
+  // age order: a new query is younger than every other, port 0 older than port 1
+  always @* begin
+    bk_age_next = bk_age_q;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (bk_slot0[i]) begin
+        for (j = 0; j < DEPTH; j = j + 1) begin
+          bk_age_next[i*DEPTH+j] = 1'b0;
+          bk_age_next[j*DEPTH+i] = (j != i);
+        end
+      end
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (bk_slot1[i]) begin
+        for (j = 0; j < DEPTH; j = j + 1) begin
+          bk_age_next[i*DEPTH+j] = 1'b0;
+          bk_age_next[j*DEPTH+i] = (j != i);
+        end
+      end
+    end
+  end
+
+  // the two lowest read entries are answered
+  always @* begin
+    bk_give0 = {DEPTH{1'b0}};
+    bk_give1 = {DEPTH{1'b0}};
+    bk_found  = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (bk_read_q[i] && !bk_found) begin
+        bk_give0[i] = 1'b1;
+        bk_found = 1'b1;
+      end
+    end
+    bk_found = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (bk_read_q[i] && !bk_give0[i] && !bk_found) begin
+        bk_give1[i] = 1'b1;
+        bk_found = 1'b1;
+      end
+    end
+    bk_bits0 = {BITS_W{1'b0}};
+    bk_bits1 = {BITS_W{1'b0}};
+    bk_tag0  = {TAG_W{1'b0}};
+    bk_tag1  = {TAG_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      bk_bits0 = bk_bits0 | ({BITS_W{bk_give0[i]}} & bk_bits_q[i*BITS_W+:BITS_W]);
+      bk_bits1 = bk_bits1 | ({BITS_W{bk_give1[i]}} & bk_bits_q[i*BITS_W+:BITS_W]);
+      bk_tag0  = bk_tag0 | ({TAG_W{bk_give0[i]}} & bk_tag_q[i*TAG_W+:TAG_W]);
+      bk_tag1  = bk_tag1 | ({TAG_W{bk_give1[i]}} & bk_tag_q[i*TAG_W+:TAG_W]);
+    end
+  end
+
+  assign bk_give_any0 = |bk_give0;
+  assign bk_give_any1 = |bk_give1;
+
+  // test: six selects on the word, positive on bad parity
+  always @* begin
+    bk_data = bk_rd_b_q ? ram_rdata : bk_held_q;
+    bk_bad  = ^bk_data;
+    bk_bits_word = bk_data[JL_BF_WORD_W-1:0];
+    bk_set0 = 1'b1;
+    bk_set1 = 1'b1;
+    for (k = 0; k < JL_BF_K; k = k + 1) begin
+      bk_set0 = bk_set0 && bk_bits_word[bk_bits0[k*JL_BF_BIT_W+:JL_BF_BIT_W]];
+      bk_set1 = bk_set1 && bk_bits_word[bk_bits1[k*JL_BF_BIT_W+:JL_BF_BIT_W]];
+    end
+  end
+
+  // control registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bk_valid_q  <= {DEPTH{1'b0}};
+      bk_read_q   <= {DEPTH{1'b0}};
+      bk_age_q    <= {(DEPTH * DEPTH) {1'b0}};
+      bk_rd_b_q   <= 1'b0;
+      ans_valid_q <= 2'b00;
+      ans_pos_q   <= 2'b00;
+      freed_q     <= 2'd0;
+      perr_q      <= 1'b0;
+    end else begin
+      bk_valid_q <= (bk_valid_q & ~bk_give0 & ~bk_give1) | bk_slot0 | bk_slot1;
+      bk_read_q <= (bk_read_q & ~bk_give0 & ~bk_give1) | bk_cover |
+          (bk_slot0 & {DEPTH{bk_in_cover[0]}}) | (bk_slot1 & {DEPTH{bk_in_cover[1]}});
+      bk_age_q <= bk_age_next;
+      bk_rd_b_q <= bk_read;
+      ans_valid_q <= {bk_give_any1, bk_give_any0};
+      ans_pos_q <= {bk_give_any1 && (bk_bad || bk_set1), bk_give_any0 && (bk_bad || bk_set0)};
+      freed_q <= {1'b0, bk_give_any0} + {1'b0, bk_give_any1};
+      perr_q <= bk_rd_b_q && ^ram_rdata;
+    end
+  end
+
+  // RAM port
+  always @* begin
+    if (init_go) begin
+      ram_addr  = init_addr;
+      ram_wdata = {RAM_W{1'b0}};
+    end else if (wr_claim) begin
+      ram_addr  = wr_word;
+      ram_wdata = {^wr_data, wr_data};
+    end else begin
+      ram_addr  = bk_pick_word;
+      ram_wdata = {^wr_data, wr_data};
+    end
+  end
+
+  // data registers
+  always @(posedge clk) begin
+    bk_word_b_q <= ram_addr;
+    perr_word_q <= bk_word_b_q;
+    ans_tag_q   <= {bk_tag1, bk_tag0};
+    if (bk_rd_b_q) begin
+      bk_held_q <= ram_rdata;
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (bk_slot0[i]) begin
+        bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] <= in_word[0+:BF_WORD_AW];
+        bk_bits_q[i*BITS_W+:BITS_W] <= in_bits[0+:BITS_W];
+        bk_tag_q[i*TAG_W+:TAG_W] <= in_tag[0+:TAG_W];
+      end
+      if (bk_slot1[i]) begin
+        bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] <= in_word[BF_WORD_AW+:BF_WORD_AW];
+        bk_bits_q[i*BITS_W+:BITS_W] <= in_bits[BITS_W+:BITS_W];
+        bk_tag_q[i*TAG_W+:TAG_W] <= in_tag[TAG_W+:TAG_W];
+      end
+    end
+  end
+
+endmodule
