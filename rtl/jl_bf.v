@@ -4,7 +4,9 @@
 // cycle for every query waiting on it and answers two queries a cycle. The
 // answers are collected per lookup in arrival order, and the lookup goes to
 // jl_prb when a length tested positive, or to jl_rob when none did. A lookup
-// that repeats the one before it takes that lookup's answers.
+// that repeats the one before it takes that lookup's answers. A lookup with
+// more than eight queried lengths has its hashes replayed by jl_req for each
+// further pass of eight.
 module jl_bf #(
     parameter BF_WORD_AW = 12
 ) (
@@ -17,6 +19,7 @@ module jl_bf #(
     input wire [       63:0] req_bf_prefix,
     input wire [(48*53)-1:0] req_bf_hash,
     input wire [       47:0] req_bf_same,
+    input wire               req_bf_replay,
     input wire               idx_bf_valid,
     input wire               idx_bf_short_valid,
     input wire [        4:0] idx_bf_short_len,
@@ -24,8 +27,11 @@ module jl_bf #(
     input wire [       47:0] idx_bf_mask,
     input wire               idx_bf_uncorrectable,
 
-    output reg       bf_req_buf_free,
-    output reg [6:0] bf_req_pcredit_ret,
+    output reg        bf_req_buf_free,
+    output reg [ 6:0] bf_req_pcredit_ret,
+    output reg        bf_req_replay_valid,
+    output reg        bf_req_replay_family,
+    output reg [63:0] bf_req_replay_prefix,
 
     output wire        bf_prb_valid,
     output wire [ 6:0] bf_prb_slot,
@@ -85,7 +91,11 @@ module jl_bf #(
   localparam REC_HASH = REC_QUERIED + JL_NLONG;
   localparam REC_SVALID = REC_HASH + NSLOT * JL_H_BF_W;
   localparam REC_FOLLOW = REC_SVALID + NSLOT;
-  localparam REC_W = REC_FOLLOW + 1;
+  localparam REC_SPAN = REC_FOLLOW + 1;
+  localparam REC_TOTAL = REC_SPAN + 3;
+  localparam REC_W = REC_TOTAL + 6;
+  localparam RP_W = 64 + 1 + JL_NLONG + RA_AW + 3;
+  localparam RP_DEPTH = 2;
   localparam CX_FAM = 7;
   localparam CX_PFX = 8;
   localparam CX_SV = 72;
@@ -114,6 +124,10 @@ module jl_bf #(
   wire    [     NSLOT-1:0] bf_slot_valid;
   wire                     bf_follow;
   wire    [           6:0] bf_pack_credit;
+  wire    [           5:0] bf_total;
+  wire    [           2:0] bf_span;
+  reg     [           2:0] bf_rp_pass_q;
+  wire    [  JL_NLONG-1:0] bf_rp_queried;
 
   assign bf_in_valid = req_bf_valid && idx_bf_valid;
 
@@ -126,7 +140,12 @@ module jl_bf #(
       .in_uncorrectable(idx_bf_uncorrectable),
       .in_hash         (req_bf_hash),
       .in_same         (req_bf_same),
+      .in_replay       (req_bf_replay),
+      .in_replay_queried(bf_rp_queried),
+      .in_replay_pass  (bf_rp_pass_q),
       .pk_queried      (bf_queried),
+      .pk_total        (bf_total),
+      .pk_span         (bf_span),
       .pk_slot_hash    (bf_slot_hash),
       .pk_slot_valid   (bf_slot_valid),
       .pk_follow       (bf_follow),
@@ -144,6 +163,8 @@ module jl_bf #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign bf_rec = {
+    bf_total,
+    bf_span,
     bf_follow,
     bf_slot_valid,
     bf_slot_hash,
@@ -184,6 +205,96 @@ module jl_bf #(
   wire [   JL_BF_BANKS*4-1:0] bf_space;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // further passes: one replay at a time, its slots held until the window takes them
+  wire              bf_rp_push;
+  wire              bf_rp_ready;
+  wire              bf_rp_valid;
+  wire [  RP_W-1:0] bf_rp_head;
+  wire              bf_rp_pop;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       1:0] bf_rp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg               bf_rp_wait_q;
+  reg               bf_cont_valid_q;
+  reg  [NSLOT*JL_H_BF_W-1:0] bf_cont_hash_q;
+  reg  [     NSLOT-1:0] bf_cont_svalid_q;
+  reg  [     RA_AW-1:0] bf_cont_id_q;
+  wire              bf_cont_take;
+  wire              bf_take_ok;
+  wire [     RA_AW-1:0] bf_rp_base;
+  wire [       2:0] bf_rp_span;
+  wire              bf_rp_last;
+
+  // a lookup that needs further passes waits for room in the replay queue
+  assign bf_take_ok = bf_ra_ready && (bf_head[REC_SPAN+:3] == 3'd1 || bf_rp_ready);
+  assign bf_rp_push = bf_take && bf_head[REC_SPAN+:3] != 3'd1;
+
+  jl_fifo #(
+      .WIDTH(RP_W),
+      .DEPTH(RP_DEPTH),
+      .AW   (1)
+  ) u_replay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bf_rp_push),
+      .in_ready (bf_rp_ready),
+      .in_data  ({
+        bf_head[REC_SPAN+:3],
+        bf_ra_id,
+        bf_head[REC_QUERIED+:JL_NLONG],
+        bf_head[REC_CTX+CX_FAM],
+        bf_head[REC_CTX+CX_PFX+:64]
+      }),
+      .out_valid(bf_rp_valid),
+      .out_ready(bf_rp_pop),
+      .out_data (bf_rp_head),
+      .count    (bf_rp_count)
+  );
+
+  assign bf_rp_queried = bf_rp_head[65+:JL_NLONG];
+  assign bf_rp_base = bf_rp_head[65+JL_NLONG+:RA_AW];
+  assign bf_rp_span = bf_rp_head[65+JL_NLONG+RA_AW+:3];
+  assign bf_rp_last = (bf_rp_pass_q + 3'd1 == bf_rp_span);
+  assign bf_rp_pop = req_bf_replay && bf_rp_last;
+
+  // Replay requests. The request unit takes a request in the cycle it is
+  // raised and returns the hashes four cycles later on the descriptor bus.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_req_replay_valid <= 1'b0;
+      bf_rp_wait_q        <= 1'b0;
+      bf_rp_pass_q        <= 3'd1;
+      bf_cont_valid_q     <= 1'b0;
+    end else begin
+      bf_req_replay_valid <= bf_rp_valid && !bf_rp_wait_q && !bf_req_replay_valid &&
+          !bf_cont_valid_q;
+      if (bf_req_replay_valid) begin
+        bf_rp_wait_q <= 1'b1;
+      end else if (req_bf_replay) begin
+        bf_rp_wait_q <= 1'b0;
+      end
+      if (req_bf_replay) begin
+        bf_rp_pass_q <= bf_rp_last ? 3'd1 : bf_rp_pass_q + 3'd1;
+      end
+      if (req_bf_replay) begin
+        bf_cont_valid_q <= 1'b1;
+      end else if (bf_cont_take) begin
+        bf_cont_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    bf_req_replay_family <= bf_rp_head[64];
+    bf_req_replay_prefix <= bf_rp_head[0+:64];
+    if (req_bf_replay) begin
+      bf_cont_hash_q   <= bf_slot_hash;
+      bf_cont_svalid_q <= bf_slot_valid;
+      bf_cont_id_q     <= bf_rp_base + {{(RA_AW - 3) {1'b0}}, bf_rp_pass_q};
+    end
+  end
+
   jl_bf_issue #(
       .BF_WORD_AW(BF_WORD_AW),
       .RA_AW     (RA_AW)
@@ -193,9 +304,14 @@ module jl_bf #(
       .in_valid     (bf_head_valid),
       .in_slot_hash (bf_head[REC_HASH+:NSLOT*JL_H_BF_W]),
       .in_slot_valid(bf_head[REC_SVALID+:NSLOT]),
-      .ra_ready     (bf_ra_ready),
-      .ra_id        (bf_ra_id),
-      .in_take      (bf_take),
+      .ra_ready       (bf_take_ok),
+      .ra_id          (bf_ra_id),
+      .in_take        (bf_take),
+      .cont_valid     (bf_cont_valid_q),
+      .cont_slot_hash (bf_cont_hash_q),
+      .cont_slot_valid(bf_cont_svalid_q),
+      .cont_id        (bf_cont_id_q),
+      .cont_take      (bf_cont_take),
       .bank_freed   (bf_freed),
       .stg_valid_q  (bf_stg_valid),
       .stg_word_q   (bf_stg_word),
@@ -364,6 +480,8 @@ module jl_bf #(
       .alloc_queried      (bf_head[REC_QUERIED+:JL_NLONG]),
       .alloc_slot_valid   (bf_head[REC_SVALID+:NSLOT]),
       .alloc_follow       (bf_head[REC_FOLLOW]),
+      .alloc_span         (bf_head[REC_SPAN+:3]),
+      .alloc_total        (bf_head[REC_TOTAL+:6]),
       .alloc_ready        (bf_ra_ready),
       .alloc_id           (bf_ra_id),
       .ans_valid          (bf_ans_valid),

@@ -1,9 +1,11 @@
-// Query issue. One lookup sits in the window with its eight slots. A slot
-// goes to port 0 or 1 of its bank by its rank among the pending slots of
-// that bank, and it issues when the bank has room for it. A lone slot left
-// over after a cycle moves to the spill register, which holds rank 0 of its
-// bank, so the next lookup can enter the window at once. Bank room is kept
-// here as a count per bank.
+// Query issue. One lookup (or one further pass of a lookup with more than
+// eight lengths) sits in the window with its eight slots. A slot goes to
+// port 0 or 1 of its bank by its rank among the pending slots of that bank,
+// and it issues when the bank has room for it. A lone slot left over after a
+// cycle moves to the spill register, which holds rank 0 of its bank, so the
+// next lookup can enter the window at once. A further pass enters ahead of
+// the buffer, with the reassembly entry reserved for it at the first pass.
+// Bank room is kept here as a count per bank.
 module jl_bf_issue #(
     parameter BF_WORD_AW = 12,
     parameter RA_AW = 4
@@ -17,6 +19,12 @@ module jl_bf_issue #(
     input  wire              ra_ready,
     input  wire [ RA_AW-1:0] ra_id,
     output wire              in_take,
+
+    input  wire              cont_valid,
+    input  wire [(8*53)-1:0] cont_slot_hash,
+    input  wire [       7:0] cont_slot_valid,
+    input  wire [ RA_AW-1:0] cont_id,
+    output wire              cont_take,
 
     input wire [(32*2)-1:0] bank_freed,
 
@@ -150,7 +158,8 @@ module jl_bf_issue #(
   assign is_sp_free = !is_sp_valid_q || is_sp_go;
   assign is_w_done = !is_w_valid_q || is_none_left || (is_one_left && is_sp_free);
   assign is_spill = is_w_valid_q && is_one_left && is_sp_free;
-  assign in_take = in_valid && ra_ready && is_w_done;
+  assign cont_take = cont_valid && is_w_done;
+  assign in_take = in_valid && ra_ready && is_w_done && !cont_valid;
 
   // ports: the spill on port 0 of its bank, window slots by rank
   always @* begin
@@ -206,8 +215,8 @@ module jl_bf_issue #(
       is_space_q  <= is_space_next;
       stg_valid_q <= is_stg_valid;
       if (is_w_done) begin
-        is_w_valid_q <= in_take;
-        is_w_pend_q  <= in_take ? in_slot_valid : {NSLOT{1'b0}};
+        is_w_valid_q <= in_take || cont_take;
+        is_w_pend_q  <= cont_take ? cont_slot_valid : in_take ? in_slot_valid : {NSLOT{1'b0}};
       end else begin
         is_w_pend_q <= is_pend_next;
       end
@@ -221,7 +230,10 @@ module jl_bf_issue #(
 
   // window and spill data, staging
   always @(posedge clk) begin
-    if (in_take) begin
+    if (cont_take) begin
+      is_w_id_q   <= cont_id;
+      is_w_hash_q <= cont_slot_hash;
+    end else if (in_take) begin
       is_w_id_q   <= ra_id;
       is_w_hash_q <= in_slot_hash;
     end

@@ -1,7 +1,8 @@
-// Filter input packing. The hashes of a lookup's eight longest queried
-// lengths go into slots 0 to 7, longest first, and queried lengths past the
-// eighth get no query. A lookup that repeats the one before it, as told by
-// the request unit's same-prefix bits, is marked a follower and gets no slot.
+// Filter input packing. The hashes of a lookup's queried lengths go into
+// eight slots by rank, longest first: ranks 0 to 7 on arrival, and ranks
+// 8p to 8p+7 when the request unit replays the lookup's hashes for pass p.
+// A lookup that repeats the one before it, as told by the request unit's
+// same-prefix bits, is marked a follower and gets no slot.
 module jl_bf_pack (
     input wire clk,
     input wire rst_n,
@@ -12,8 +13,13 @@ module jl_bf_pack (
     input wire               in_uncorrectable,
     input wire [(48*53)-1:0] in_hash,
     input wire [       47:0] in_same,
+    input wire               in_replay,
+    input wire [       47:0] in_replay_queried,
+    input wire [        2:0] in_replay_pass,
 
     output reg  [       47:0] pk_queried,
+    output wire [        5:0] pk_total,
+    output reg  [        2:0] pk_span,
     output reg  [ (8*53)-1:0] pk_slot_hash,
     output reg  [        7:0] pk_slot_valid,
     output reg                pk_follow,
@@ -26,26 +32,30 @@ module jl_bf_pack (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NSLOT = 8;
-  localparam CNT_W = 4;
+  localparam RANK_W = 6;
   localparam [JL_NLONG-1:0] V4_LENGTHS = {{(JL_NLONG - JL_NLONG_V4) {1'b0}}, {JL_NLONG_V4{1'b1}}};
 
-  integer                      i;
-  integer                      j;
+  integer                       i;
+  integer                       j;
 
-  reg     [      JL_NLONG-1:0] pk_prev_q;
-  reg     [NSLOT*JL_NLONG-1:0] pk_pick;
-  wire    [JL_NLONG*CNT_W-1:0] pk_above;
-  wire    [               5:0] pk_total;
+  reg     [       JL_NLONG-1:0] pk_prev_q;
+  reg     [       JL_NLONG-1:0] pk_lengths;
+  reg     [ NSLOT*JL_NLONG-1:0] pk_pick;
+  reg     [         RANK_W-1:0] pk_base;
+  reg     [         RANK_W-1:0] pk_want;
+  wire    [JL_NLONG*RANK_W-1:0] pk_rank;
 
-  // queried lengths
+  // queried lengths of an arrival, or the lengths of the replayed lookup
   always @* begin
     pk_queried = in_mask & (in_family ? {JL_NLONG{1'b1}} : V4_LENGTHS) &
         {JL_NLONG{!in_uncorrectable}};
+    pk_lengths = in_replay ? in_replay_queried : pk_queried;
+    pk_base = in_replay ? {in_replay_pass, 3'b000} : {RANK_W{1'b0}};
   end
 
   jl_bf_rank u_rank (
-      .queried(pk_queried),
-      .above  (pk_above),
+      .queried(pk_lengths),
+      .rank   (pk_rank),
       .total  (pk_total)
   );
 
@@ -53,18 +63,21 @@ module jl_bf_pack (
   always @* begin
     pk_follow = in_valid && (pk_queried != {JL_NLONG{1'b0}}) && (pk_queried == pk_prev_q) &&
         ((pk_queried & ~in_same) == {JL_NLONG{1'b0}});
+    pk_span = (pk_follow || pk_total == {RANK_W{1'b0}}) ? 3'd1 : pk_total[5:3] +
+        {2'b00, pk_total[2:0] != 3'd0};
   end
 
   // slot select
   always @* begin
     pk_slot_hash = {(NSLOT * JL_H_BF_W) {1'b0}};
     for (j = 0; j < NSLOT; j = j + 1) begin
+      pk_want = pk_base | j[RANK_W-1:0];
       for (i = 0; i < JL_NLONG; i = i + 1) begin
-        pk_pick[j*JL_NLONG+i] = pk_queried[i] && (pk_above[i*CNT_W+:CNT_W] == j[CNT_W-1:0]);
+        pk_pick[j*JL_NLONG+i] = pk_lengths[i] && (pk_rank[i*RANK_W+:RANK_W] == pk_want);
         pk_slot_hash[j*JL_H_BF_W+:JL_H_BF_W] = pk_slot_hash[j*JL_H_BF_W+:JL_H_BF_W] |
             ({JL_H_BF_W{pk_pick[j*JL_NLONG+i]}} & in_hash[i*JL_H_BF_W+:JL_H_BF_W]);
       end
-      pk_slot_valid[j] = !pk_follow && (pk_total > j[5:0]);
+      pk_slot_valid[j] = !pk_follow && (pk_total > pk_want);
     end
   end
 

@@ -1,8 +1,9 @@
 // Reassembly of each lookup's filter answers, in arrival order. An entry
-// holds a pending and a positive bit per slot. The oldest entry is released
-// once no slot is pending, counting the answers of this cycle: to the probe
-// unit if a length is positive, else straight to the reorder buffer with the
-// index answer. Lengths ranked past the last slot are positive, and a
+// holds a pending and a positive bit per slot, and a lookup with more than
+// eight queried lengths takes one entry per pass of eight, allocated
+// together. The oldest lookup is released once none of its slots is pending,
+// counting the answers of this cycle: to the probe unit if a length is
+// positive, else straight to the reorder buffer with the index answer. A
 // follower takes the positive lengths of the lookup released before it.
 module jl_bf_reasm #(
     parameter RA_AW = 4
@@ -21,6 +22,8 @@ module jl_bf_reasm #(
     input  wire [     47:0] alloc_queried,
     input  wire [      7:0] alloc_slot_valid,
     input  wire             alloc_follow,
+    input  wire [      2:0] alloc_span,
+    input  wire [      5:0] alloc_total,
     output wire             alloc_ready,
     output wire [RA_AW-1:0] alloc_id,
 
@@ -58,7 +61,8 @@ module jl_bf_reasm #(
   localparam SLOT_W = 3;
   localparam TAG_W = RA_AW + SLOT_W;
   localparam NANS = 64;
-  localparam CNT_W = 4;
+  localparam RANK_W = 6;
+  localparam MAX_SPAN = 6;
   localparam GROUP = 8;
   localparam NGROUP = JL_NLONG / GROUP;
   localparam GC_W = 4;
@@ -73,7 +77,8 @@ module jl_bf_reasm #(
   localparam CX_SNH = 78;
   localparam CX_UNC = 98;
   localparam CX_FOLLOW = 99;
-  localparam CX_W = 100;
+  localparam CX_SPAN = 100;
+  localparam CX_W = 103;
 
   integer                       a;
   integer                       e;
@@ -99,7 +104,13 @@ module jl_bf_reasm #(
   reg                           ra_head_match;
   reg     [            NSLOT-1:0] ra_spos_now;
   reg     [       JL_NLONG-1:0] ra_rank_pos;
-  reg     [          CNT_W-1:0] ra_rank;
+  reg     [         RANK_W-1:0] ra_rank;
+  reg     [ MAX_SPAN*NSLOT-1:0] ra_group_spos;
+  reg                           ra_group_done;
+  reg     [          RA_AW-1:0] ra_entry;
+  reg     [          RA_AW-1:0] ra_at;
+  reg     [                5:0] ra_left;
+  reg     [            RA_AW:0] ra_free;
 
   wire    [          RA_AW-1:0] ra_head;
   wire    [          RA_AW-1:0] ra_tail;
@@ -111,7 +122,8 @@ module jl_bf_reasm #(
   wire    [       JL_NLONG-1:0] ra_head_pos;
   wire                          ra_to_prb;
   wire    [           CX_W-1:0] ra_alloc_ctx;
-  wire    [ JL_NLONG*CNT_W-1:0] ra_above;
+  wire    [JL_NLONG*RANK_W-1:0] ra_above;
+  wire    [                2:0] ra_span;
   // the count is not needed at release
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [                5:0] ra_total;
@@ -135,16 +147,22 @@ module jl_bf_reasm #(
   assign ra_tail = ra_tail_q[RA_AW-1:0];
   assign ra_empty = (ra_head_q == ra_tail_q);
   assign occupancy = ra_tail_q - ra_head_q;
-  assign alloc_ready = (occupancy != FULL);
+  always @* begin
+    ra_free = FULL - occupancy;
+  end
+  assign alloc_ready = (ra_free >= {{(RA_AW - 2) {1'b0}}, alloc_span});
   assign alloc_id = ra_tail;
   assign pending = ra_pend_q;
 
   assign ra_head_pend = ra_pend_q[ra_head*NSLOT+:NSLOT];
   assign ra_head_ctx = ra_ctx_q[ra_head];
   assign ra_head_mask = ra_mask_q[ra_head];
-  assign ra_release = !ra_empty && ((ra_head_pend & ~ra_head_hit) == {NSLOT{1'b0}});
+  assign ra_span = ra_head_ctx[CX_SPAN+:3];
+  assign ra_release = !ra_empty && ((ra_head_pend & ~ra_head_hit) == {NSLOT{1'b0}}) &&
+      ra_group_done;
 
   assign ra_alloc_ctx = {
+    alloc_span,
     alloc_follow,
     alloc_uncorrectable,
     alloc_short_nh,
@@ -166,12 +184,43 @@ module jl_bf_reasm #(
         ra_set[e] = ra_set[e] || (ra_match && ans_pos[a]);
       end
     end
+    ra_at = ra_tail;
+    ra_left = alloc_total;
     ra_pend_next = ra_pend_q & ~ra_hit;
     ra_spos_next = ra_spos_q | ra_set;
+    // the first pass's slots, and for each further pass the lengths left
     if (alloc_valid) begin
       ra_pend_next[ra_tail*NSLOT+:NSLOT] = alloc_slot_valid;
       ra_spos_next[ra_tail*NSLOT+:NSLOT] = {NSLOT{1'b0}};
+      for (k = 1; k < MAX_SPAN; k = k + 1) begin
+        if (k < alloc_span) begin
+          ra_at   = ra_tail + k[RA_AW-1:0];
+          ra_left = alloc_total - {k[2:0], 3'b000};
+          for (i = 0; i < NSLOT; i = i + 1) begin
+            ra_pend_next[ra_at*NSLOT+i] = (ra_left > i[5:0]);
+          end
+          ra_spos_next[ra_at*NSLOT+:NSLOT] = {NSLOT{1'b0}};
+        end
+      end
     end
+  end
+
+  // the head lookup's further entries: none pending, and their positive slots
+  always @* begin
+    ra_group_done = 1'b1;
+    ra_group_spos = {(MAX_SPAN * NSLOT) {1'b0}};
+    for (k = 1; k < MAX_SPAN; k = k + 1) begin
+      ra_entry = ra_head + k[RA_AW-1:0];
+      if (k < ra_span) begin
+        if ((ra_pend_q[ra_entry*NSLOT+:NSLOT] & ~ra_hit[ra_entry*NSLOT+:NSLOT]) !=
+            {NSLOT{1'b0}}) begin
+          ra_group_done = 1'b0;
+        end
+        ra_group_spos[k*NSLOT+:NSLOT] = ra_spos_q[ra_entry*NSLOT+:NSLOT] |
+            ra_set[ra_entry*NSLOT+:NSLOT];
+      end
+    end
+    ra_group_spos[0+:NSLOT] = ra_spos_now;
   end
 
   // answers for the oldest entry, compared against the head directly to
@@ -189,17 +238,17 @@ module jl_bf_reasm #(
     ra_spos_now = ra_spos_q[ra_head*NSLOT+:NSLOT] | ra_head_set;
   end
 
-  // positive lengths of the head: slot answers by rank, lengths past the last slot
+  // positive lengths of the head: the slot answer of each length's rank
   jl_bf_rank u_rank (
       .queried(ra_head_mask),
-      .above  (ra_above),
+      .rank   (ra_above),
       .total  (ra_total)
   );
 
   always @* begin
     for (i = 0; i < JL_NLONG; i = i + 1) begin
-      ra_rank = ra_above[i*CNT_W+:CNT_W];
-      ra_rank_pos[i] = ra_head_mask[i] && (ra_rank[CNT_W-1] || ra_spos_now[ra_rank[SLOT_W-1:0]]);
+      ra_rank = ra_above[i*RANK_W+:RANK_W];
+      ra_rank_pos[i] = ra_head_mask[i] && ra_group_spos[ra_rank];
     end
   end
 
@@ -218,10 +267,10 @@ module jl_bf_reasm #(
       ra_pend_q <= ra_pend_next;
       ra_spos_q <= ra_spos_next;
       if (alloc_valid) begin
-        ra_tail_q <= ra_tail_q + 1'b1;
+        ra_tail_q <= ra_tail_q + {{(RA_AW - 2) {1'b0}}, alloc_span};
       end
       if (ra_release) begin
-        ra_head_q     <= ra_head_q + 1'b1;
+        ra_head_q     <= ra_head_q + {{(RA_AW - 2) {1'b0}}, ra_span};
         ra_last_pos_q <= ra_head_pos;
       end
     end

@@ -5,7 +5,9 @@
 // over the seed rows gives the filter hash of every candidate length, so the
 // descriptor reaches jl_bf together with the index result. Beside it we tell
 // jl_bf at which lengths the lookup repeats the one accepted before it, with
-// no engine write request in between.
+// no engine write request in between. For a lookup with more than eight
+// queried lengths jl_bf asks for its hashes again: we refuse intake for that
+// cycle and send the replayed prefix down the hash stages in the gap.
 module jl_req (
     input wire clk,
     input wire rst_n,
@@ -29,6 +31,10 @@ module jl_req (
     input wire [7:0] prb_req_pcredit_ret,
     input wire       bf_req_buf_free,
 
+    input wire        bf_req_replay_valid,
+    input wire        bf_req_replay_family,
+    input wire [63:0] bf_req_replay_prefix,
+
     output wire        req_idx_rd_valid,
     output wire        req_idx_rd_family,
     output wire [15:0] req_idx_rd_top16,
@@ -47,6 +53,7 @@ module jl_req (
     output wire [       63:0] req_bf_prefix,
     output wire [(48*53)-1:0] req_bf_hash,
     output wire [       47:0] req_bf_same,
+    output wire               req_bf_replay,
 
     output wire req_stat_accept,
     output wire req_stat_hold,
@@ -104,7 +111,8 @@ module jl_req (
   wire                 req_ready;
   wire                 req_accept;
 
-  assign req_ready = csr_lkp_enable && req_slot_ok && req_buf_ok && req_credit_ok_q && !req_held;
+  assign req_ready = csr_lkp_enable && req_slot_ok && req_buf_ok && req_credit_ok_q && !req_held &&
+      !bf_req_replay_valid;
   assign req_accept = s_lkp_tvalid && req_ready;
   assign s_lkp_tready = req_ready;
 
@@ -222,18 +230,30 @@ module jl_req (
   reg req_valid_s2;
   reg req_valid_s3;
   reg req_valid_s4;
+  reg req_replay_s1;
+  reg req_replay_s2;
+  reg req_replay_s3;
+  reg req_replay_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_s1 <= 1'b0;
-      req_valid_s2 <= 1'b0;
-      req_valid_s3 <= 1'b0;
-      req_valid_s4 <= 1'b0;
+      req_valid_s1  <= 1'b0;
+      req_valid_s2  <= 1'b0;
+      req_valid_s3  <= 1'b0;
+      req_valid_s4  <= 1'b0;
+      req_replay_s1 <= 1'b0;
+      req_replay_s2 <= 1'b0;
+      req_replay_s3 <= 1'b0;
+      req_replay_s4 <= 1'b0;
     end else begin
-      req_valid_s1 <= req_accept;
-      req_valid_s2 <= req_valid_s1;
-      req_valid_s3 <= req_valid_s2;
-      req_valid_s4 <= req_valid_s3;
+      req_valid_s1  <= req_accept;
+      req_valid_s2  <= req_valid_s1;
+      req_valid_s3  <= req_valid_s2;
+      req_valid_s4  <= req_valid_s3;
+      req_replay_s1 <= bf_req_replay_valid;
+      req_replay_s2 <= req_replay_s1;
+      req_replay_s3 <= req_replay_s2;
+      req_replay_s4 <= req_replay_s3;
     end
   end
 
@@ -262,20 +282,23 @@ module jl_req (
       req_family_s1 <= in_family;
       req_prefix_s1 <= in_prefix;
       req_clean_s1  <= req_clean;
+    end else if (bf_req_replay_valid) begin
+      req_family_s1 <= bf_req_replay_family;
+      req_prefix_s1 <= bf_req_replay_prefix;
     end
-    if (req_valid_s1) begin
+    if (req_valid_s1 || req_replay_s1) begin
       req_slot_s2   <= req_slot_s1;
       req_family_s2 <= req_family_s1;
       req_prefix_s2 <= req_prefix_s1;
       req_clean_s2  <= req_clean_s1;
     end
-    if (req_valid_s2) begin
+    if (req_valid_s2 || req_replay_s2) begin
       req_slot_s3   <= req_slot_s2;
       req_family_s3 <= req_family_s2;
       req_prefix_s3 <= req_prefix_s2;
       req_clean_s3  <= req_clean_s2;
     end
-    if (req_valid_s3) begin
+    if (req_valid_s3 || req_replay_s3) begin
       req_slot_s4   <= req_slot_s3;
       req_family_s4 <= req_family_s3;
       req_prefix_s4 <= req_prefix_s3;
@@ -469,6 +492,7 @@ module jl_req (
 
   assign req_bf_valid  = req_valid_s4;
   assign req_bf_same   = req_same_s4;
+  assign req_bf_replay = req_replay_s4;
   assign req_bf_slot   = req_slot_s4;
   assign req_bf_family = req_family_s4;
   assign req_bf_prefix = req_prefix_s4;

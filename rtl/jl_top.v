@@ -137,6 +137,10 @@ module jl_top #(
   wire [        JL_PFX_W-1:0]   req_bf_prefix;
   wire [JL_NLONG*JL_H_BF_W-1:0] req_bf_hash;
   wire [        JL_NLONG-1:0]   req_bf_same;
+  wire                          req_bf_replay;
+  wire                          bf_req_replay_valid;
+  wire                          bf_req_replay_family;
+  wire [        JL_PFX_W-1:0]   bf_req_replay_prefix;
   wire                          idx_bf_valid;
   wire                          idx_bf_short_valid;
   wire [       JL_SLEN_W-1:0]   idx_bf_short_len;
@@ -268,6 +272,9 @@ module jl_top #(
       .bf_req_pcredit_ret   (bf_req_pcredit_ret),
       .prb_req_pcredit_ret  (prb_req_pcredit_ret),
       .bf_req_buf_free      (bf_req_buf_free),
+      .bf_req_replay_valid  (bf_req_replay_valid),
+      .bf_req_replay_family (bf_req_replay_family),
+      .bf_req_replay_prefix (bf_req_replay_prefix),
       .req_idx_rd_valid     (req_idx_rd_valid),
       .req_idx_rd_family    (req_idx_rd_family),
       .req_idx_rd_top16     (req_idx_rd_top16),
@@ -284,6 +291,7 @@ module jl_top #(
       .req_bf_prefix        (req_bf_prefix),
       .req_bf_hash          (req_bf_hash),
       .req_bf_same          (req_bf_same),
+      .req_bf_replay        (req_bf_replay),
       .req_stat_accept      (req_stat_accept),
       .req_stat_hold        (req_stat_hold),
       .req_stat_stall_slot  (req_stat_stall_slot),
@@ -334,6 +342,7 @@ module jl_top #(
       .req_bf_prefix       (req_bf_prefix),
       .req_bf_hash         (req_bf_hash),
       .req_bf_same         (req_bf_same),
+      .req_bf_replay       (req_bf_replay),
       .idx_bf_valid        (idx_bf_valid),
       .idx_bf_short_valid  (idx_bf_short_valid),
       .idx_bf_short_len    (idx_bf_short_len),
@@ -342,6 +351,9 @@ module jl_top #(
       .idx_bf_uncorrectable(idx_bf_uncorrectable),
       .bf_req_buf_free     (bf_req_buf_free),
       .bf_req_pcredit_ret  (bf_req_pcredit_ret),
+      .bf_req_replay_valid (bf_req_replay_valid),
+      .bf_req_replay_family(bf_req_replay_family),
+      .bf_req_replay_prefix(bf_req_replay_prefix),
       .bf_prb_valid        (bf_prb_valid),
       .bf_prb_slot         (bf_prb_slot),
       .bf_prb_family       (bf_prb_family),

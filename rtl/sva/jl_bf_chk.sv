@@ -40,6 +40,7 @@ module jl_bf_chk #(
     input wire [(1<<RA_AW)*8-1:0]     bf_ra_pending,
     input wire                        bf_ra_release,
     input wire [           RA_AW-1:0] bf_ra_head,
+    input wire [                 2:0] bf_ra_span,
     input wire [                63:0] bf_stg_valid,
     input wire [  (64*(RA_AW+3))-1:0] bf_stg_tag,
     input wire [              (32*4)-1:0] bf_space,
@@ -131,7 +132,10 @@ module jl_bf_chk #(
         end
       end
       if (bf_ra_release) begin
-        for (int s = 0; s < 8; s++) if (outstanding[bf_ra_head*8+s]) early = 1'b1;
+        for (int k = 0; k < bf_ra_span; k++) begin
+          automatic int e = (bf_ra_head + k) % RA_DEPTH;
+          for (int s = 0; s < 8; s++) if (outstanding[e*8+s]) early = 1'b1;
+        end
       end
       for (int p = 0; p < 64; p++) begin
         if (bf_stg_valid[p]) begin
@@ -158,19 +162,27 @@ module jl_bf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !early_release)
   else $error("lookup released with a query outstanding");
 
-  logic [7:0] head_hits;
+  logic group_pending;
   always_comb begin
-    head_hits = '0;
+    automatic logic [RA_DEPTH*8-1:0] hits = '0;
     for (int a = 0; a < 64; a++) begin
-      if (bf_ans_valid[a] && bf_ans_tag[a*TAG_W+3+:RA_AW] == bf_ra_head)
-        head_hits[bf_ans_tag[a*TAG_W+:3]] = 1'b1;
+      if (bf_ans_valid[a]) hits[bf_ans_tag[a*TAG_W+:TAG_W]] = 1'b1;
+    end
+    group_pending = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      automatic int e = (bf_ra_head + k) % RA_DEPTH;
+      if (k < bf_ra_span && (bf_ra_pending[e*8+:8] & ~hits[e*8+:8]) != 8'd0) group_pending = 1'b1;
     end
   end
 
   a_release_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bf_ra_release |-> (bf_ra_pending[bf_ra_head*8+:8] & ~head_hits) == 8'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) bf_ra_release |-> !group_pending)
   else $error("lookup released with a slot pending");
+
+  a_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_ra_release |-> bf_ra_span >= 3'd1 && bf_ra_span <= 3'd6)
+  else $error("lookup released with a span of %0d entries", bf_ra_span);
 
   // results leave in arrival order, one a cycle
   logic [6:0] order_q[$];
@@ -436,6 +448,7 @@ bind jl_bf jl_bf_chk #(
     .bf_ra_pending     (bf_ra_pending),
     .bf_ra_release     (u_reasm.ra_release),
     .bf_ra_head        (u_reasm.ra_head),
+    .bf_ra_span        (u_reasm.ra_span),
     .bf_stg_valid      (bf_stg_valid),
     .bf_stg_tag        (bf_stg_tag),
     .bf_space          (bf_space),

@@ -50,6 +50,10 @@ module tb;
   logic [     63:0] req_bf_prefix = '0;
   logic [NL*HW-1:0] req_bf_hash = '0;
   logic [     47:0] req_bf_same = '0;
+  logic             req_bf_replay = 1'b0;
+  wire              bf_req_replay_valid;
+  wire              bf_req_replay_family;
+  wire  [     63:0] bf_req_replay_prefix;
   logic             idx_bf_valid = 1'b0;
   logic             idx_bf_short_valid = 1'b0;
   logic [      4:0] idx_bf_short_len = '0;
@@ -100,6 +104,10 @@ module tb;
       .req_bf_prefix       (req_bf_prefix),
       .req_bf_hash         (req_bf_hash),
       .req_bf_same         (req_bf_same),
+      .req_bf_replay       (req_bf_replay),
+      .bf_req_replay_valid (bf_req_replay_valid),
+      .bf_req_replay_family(bf_req_replay_family),
+      .bf_req_replay_prefix(bf_req_replay_prefix),
       .idx_bf_valid        (idx_bf_valid),
       .idx_bf_short_valid  (idx_bf_short_valid),
       .idx_bf_short_len    (idx_bf_short_len),
@@ -208,10 +216,7 @@ module tb;
     eff   = queried_of(lk);
     e.queries = 0;
     for (int i = NL - 1; i >= 0; i--) begin
-      if (eff[i] && e.queries == SLOTS) begin
-        // queried lengths past the eighth are positive without a query
-        e.pos[i] = 1'b1;
-      end else if (eff[i]) begin
+      if (eff[i]) begin
         e.queries++;
         h = lk.hash[i*HW+:HW];
         b = h[4:0];
@@ -330,6 +335,9 @@ module tb;
   int credits;
   lookup_t fe_lk[FE_DELAY];
   bit fe_valid[FE_DELAY];
+  bit fe_replay[FE_DELAY];
+  bit [NL*HW-1:0] hash_by_key[bit [64:0]];
+  int replay_count;
   expect_t sb[$];
   longint accepted;
   longint released;
@@ -377,10 +385,12 @@ module tb;
       fe_have_last <= 1'b0;
       fe_prev_queried <= '0;
       for (int i = 0; i < FE_DELAY; i++) fe_valid[i] <= 1'b0;
+      for (int i = 0; i < FE_DELAY; i++) fe_replay[i] <= 1'b0;
       req_bf_valid <= 1'b0;
+      req_bf_replay <= 1'b0;
       idx_bf_valid <= 1'b0;
     end else begin
-      automatic bit accept = (gen_enable != 0) && (credits > 0);
+      automatic bit accept = (gen_enable != 0) && (credits > 0) && !bf_req_replay_valid;
       automatic bit busy = upd_bf_wr_req || upd_bf_init_req || other_write;
       automatic lookup_t lk;
       automatic expect_t e;
@@ -393,17 +403,31 @@ module tb;
         fe_have_last <= 1'b1;
         fe_last_family <= lk.family;
         fe_last_prefix <= lk.prefix;
+        hash_by_key[{lk.family, lk.prefix}] = lk.hash;
         next_slot <= next_slot + 1;
         fe_lk[0]  <= lk;
         accepted++;
       end
       fe_valid[0] <= accept;
+      fe_replay[0] <= bf_req_replay_valid;
+      if (bf_req_replay_valid) begin
+        replay_count++;
+        if (!hash_by_key.exists({bf_req_replay_family, bf_req_replay_prefix})) begin
+          $error("replay of a prefix never accepted");
+          errors++;
+        end else begin
+          fe_lk[0].hash <= hash_by_key[{bf_req_replay_family, bf_req_replay_prefix}];
+        end
+      end
       for (int i = 1; i < FE_DELAY; i++) begin
         fe_valid[i] <= fe_valid[i-1];
+        fe_replay[i] <= fe_replay[i-1];
         fe_lk[i] <= fe_lk[i-1];
       end
       req_bf_valid <= fe_valid[FE_DELAY-1];
       idx_bf_valid <= fe_valid[FE_DELAY-1];
+      req_bf_replay <= fe_replay[FE_DELAY-1];
+      if (fe_replay[FE_DELAY-1]) req_bf_hash <= fe_lk[FE_DELAY-1].hash;
       if (fe_valid[FE_DELAY-1]) begin
         lk = fe_lk[FE_DELAY-1];
         req_bf_slot <= lk.slot;
@@ -430,7 +454,7 @@ module tb;
         reserved_sum += lk.family ? 48 : 16;
         expect_query_sum += e.queries;
       end else begin
-        req_bf_hash <= 'x;
+        if (!fe_replay[FE_DELAY-1]) req_bf_hash <= 'x;
         idx_bf_mask <= 'x;
       end
     end
@@ -583,7 +607,15 @@ module tb;
       wait_cycles++;
       if (wait_cycles > 200) $fatal(1, "engine write to bank %0d never completed", bank);
     end while (!bf_upd_wr_done);
-    changing[bank][word] = 1'b0;
+    // Lookups accepted before the request dropped may still borrow the old
+    // answer from a leader, so the word stays ambiguous for the front-end
+    // delay after the write.
+    fork
+      begin
+        repeat (FE_DELAY + 3) @(posedge clk);
+        changing[bank][word] = 1'b0;
+      end
+    join_none
     upd_bf_wr_req <= 1'b0;
     @(posedge clk);
     if (wr_done_count != done_before + 1) begin
@@ -1008,6 +1040,7 @@ module tb;
     $display("lookups that read a word while it was rewritten: %0d", either_count);
     $display("shortest latency of a lookup with queries, filter input to result: %0d cycles",
              latency_min);
+    $display("replayed passes %0d", replay_count);
     $display("followers %0d; identical streams in one bank, lookups per cycle: 2 lengths %0.4f, 3 lengths %0.4f, 4 lengths %0.4f",
              follower_count, rate_same[2], rate_same[3], rate_same[4]);
     $display("parity checks of several banks in one cycle: %0d, counted drops %0d", multi_bank_checks,
