@@ -67,19 +67,19 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` packs the hashes of the lookup's eight longest present lengths
-into eight slots as it arrives, so the input buffer holds 53 bits a query
-instead of 48 hashes. Present lengths beyond the eighth are not queried and
-count as positive. A lookup identical to the one before it issues no query
-and takes that lookup's positive lengths. The issue stage sends each slot
-to its bank, up to two a bank per cycle. Each bank reads one word a cycle,
-the read answers every query waiting in the bank for that word, and the
-bank hands the answers to reassembly at two a cycle. A query is positive
-when all six of its bits are set or the word's parity is bad. Reassembly
-holds 16 lookups in arrival order and releases the oldest one per cycle
-once none of its slots is pending. A lookup with no positive length, or
-with an uncorrectable index entry, goes straight to ``jl_rob``. The section
-"Filter stage" below gives the details.
+``jl_bf`` packs the hashes of the lookup's queried lengths into slots of
+eight as it arrives, so the input buffer holds 53 bits a query instead of
+48 hashes. A lookup with more than eight queried lengths gets its hashes
+again from ``jl_req`` for each further pass of eight. A lookup identical to
+the one before it issues no query and takes that lookup's positive lengths.
+The issue stage sends each slot to its bank, up to two a bank per cycle.
+Each bank reads one word a cycle, the read answers every query waiting in
+the bank for that word, and the bank hands the answers to reassembly at two
+a cycle. A query is positive when all six of its bits are set or the word's
+parity is bad. Reassembly holds 16 entries in arrival order and releases
+the oldest lookup once none of its slots is pending. A lookup with no
+positive length, or with an uncorrectable index entry, goes straight to
+``jl_rob``. The section "Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. Each cycle a
@@ -139,6 +139,11 @@ jl_req to jl_bf
    ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
    the input buffer or straight from the input. ``jl_req`` admits a lookup
    only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+   ``bf_req_replay_valid`` (registered, one cycle) with ``_family`` and
+   ``_prefix`` asks for a lookup's hashes again. ``jl_req`` refuses intake
+   in that cycle, sends the prefix down its hash stages in the gap, and
+   raises ``req_bf_replay`` with the hashes on ``req_bf_hash`` four cycles
+   later, in a cycle without ``req_bf_valid``.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
@@ -227,7 +232,7 @@ Filter stage
 
 The filter stage (``jl_bf``) takes one lookup a cycle from the front end
 and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
-or to ``jl_rob`` when it has none. It is built from six parts, one module
+or to ``jl_rob`` when it has none. It is built from seven parts, one module
 each.
 
 .. list-table::
@@ -237,25 +242,29 @@ each.
      - module
      - contents
    * - pack
-     - ``jl_bf_pack``
-     - slot selection, the identical-lookup check, probe-work return at the
-       mask
+     - ``jl_bf_pack``, ``jl_bf_rank``
+     - length ranks, slot selection, the identical-lookup check,
+       probe-work return at the mask
    * - input buffer
      - ``jl_bf_buf``
      - 8 packed lookups, in order
    * - issue
      - ``jl_bf_issue``
-     - the window (one lookup), bank grants, 64 staging ports, bank room
+     - the window, the spill register, bank grants, 64 staging ports, bank
+       room
    * - bank (x32)
      - ``jl_bf_bank``
      - 8-entry queue, read pick and coalescing, held word, two testers, two
-       answer ports, the RAM
+       answer ports; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
-     - 16 lookups with slot state, release, probe-work return at release
+     - 16 entries with slot state, release, probe-work return at release
+   * - parity
+     - ``jl_bf_perr``
+     - error log, dropped-record count, repair reports
    * - top
      - ``jl_bf``
-     - engine writes and initialisation, parity log and repair reports,
+     - replay queue and pass register, engine writes and initialisation,
        statistics, buffer credits
 
 Packing
@@ -264,28 +273,37 @@ Packing
 A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 ``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
 bits that belong to the family (the low 16 for IPv4), none when the entry
-is uncorrectable. ``jl_bf_pack`` counts, for every queried length, the
-queried lengths above it, and puts the hash (53 bits: bank, word, six bit
-positions) of the longest queried length into slot 0, the next into slot 1,
-and so on up to slot 7. A slot is the hash alone, because reassembly
-recovers the slot's length from the mask with the same count. Queried
-lengths past the eighth get no query and are positive. Probing runs longest
-first and stops at a clean match, so these extra positives only cost a probe
-when the lookup's answer is shorter than them. With the route mix of the
-performance tests (IPv4 lengths 17 to 24, thirteen IPv6 lengths above /16)
-a /16 rarely holds more than eight lengths.
-
-The count is split into six groups of eight lengths: a count within the
-group and a sum of the group totals above, saturating at 8. With the 48-way
-select of each slot it is the longest path of the stage, about the depth
-of a 32-bit add, and it starts from registers in ``jl_idx`` and ``jl_req``.
+is uncorrectable. ``jl_bf_rank`` gives every queried length its rank, the
+number of queried lengths above it, counted in six groups of eight and
+summed over the groups above. Rank r belongs to pass r / 8, slot r mod 8.
+``jl_bf_pack`` puts the hash (53 bits: bank, word, six bit positions) of
+rank j into slot j of the first pass. The rank count and the 48-way select
+of each slot are the longest path of the stage, about the depth of a
+32-bit add, and they start from registers in ``jl_idx`` and ``jl_req``.
 
 The packed record is the context (slot, family, prefix, short match,
 uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
-(8 x 53), eight slot-valid bits and the follower bit, 580 bits in all. It
-goes straight into the window when the window takes a lookup in that cycle
-and the buffer is empty, and into the buffer otherwise. ``jl_bf_pack`` also
+(8 x 53), eight slot-valid bits, the follower bit, the number of passes
+(span, 1 to 6) and the number of queried lengths, 589 bits in all. It goes
+straight into the window when the window takes a lookup in that cycle and
+the buffer is empty, and into the buffer otherwise. ``jl_bf_pack`` also
 returns ``reserved - popcount(mask)`` probe-work credits one cycle later.
+
+Further passes. Every queried length is tested. When the window takes a
+lookup with more than eight queried lengths, its prefix, family, mask,
+reassembly entry and span go into a two-entry replay queue (the window does
+not take such a lookup while the queue is full). The queue head asks
+``jl_req`` for the hashes of pass 1, and four cycles later the returning
+hashes go through the same pack logic with the ranks of pass 1 selected.
+The slots wait in the pass register, which the window takes ahead of the
+buffer, and the next pass is asked for once the window has taken it. A
+pass costs one refused intake cycle and about six cycles of latency, so a
+lookup with n queried lengths is released about ``6 * (ceil(n/8) - 1)``
+cycles later than one with eight, and the replays of a run of such lookups
+limit it to about one lookup in ``6 * (ceil(n/8) - 1)`` cycles. The route
+mix of the performance tests has at most eight IPv4 lengths and thirteen
+IPv6 lengths above /16, and a /16 with more than eight of them is rare
+(``t_perf_lookup`` prints the replays).
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -313,7 +331,8 @@ non-zero and ``same`` covers every queried length. A follower issues no
 query, has no pending slot, and when it reaches the head of reassembly it
 is released with the positive set of the lookup released just before it,
 which is its leader. Followers chain: in a stream of identical lookups only
-the first issues queries.
+the first issues queries. Followers borrow filter answers only, and every
+lookup of the stream still probes the hash table.
 
 Why this cannot produce a third answer. A request level is high from
 before the unit's RAM write until after its ``done``, so a cycle without
@@ -336,20 +355,30 @@ the next lookup of a stream from borrowing even when it touches another
 Issue
 ~~~~~
 
-The window holds one lookup with its slots and a pending bit per slot. A
-slot's rank is the number of pending slots below it that go to the same
-bank. In each cycle slot ``j`` issues when its rank is 0 and its bank has
-room for one, or its rank is 1 and its bank has room for two. Port ``p`` of
-bank ``b`` is driven by the slot of bank ``b`` and rank ``p``, an AND-OR
-over eight slots, and the port is registered (staging, 2 x 32 ports of
-``BF_WORD_AW + 36 + 7`` bits: word, bit positions, reassembly entry and
-slot). When the last pending slot issues, the window takes the next
-lookup in the same cycle, from the buffer head or the input, and allocates
-its reassembly entry, so a lookup whose slots use at most two ports of any
-bank passes in one cycle. A lookup with three or more slots in one bank
-stays a second cycle, and a full bank or a full reassembly holds the
-window. The buffer then fills, and ``jl_req`` stops when its eight credits
-are gone.
+The window holds one lookup (or one further pass) with its slots and a
+pending bit per slot. A slot's rank in its bank is the number of pending
+slots below it that go to the same bank, plus one when the spill register
+holds a slot of that bank. In each cycle a slot issues when its rank is 0
+and its bank has room for one, or its rank is 1 and its bank has room for
+two. Port ``p`` of bank ``b`` is driven by the spill (port 0) or the slot
+of bank ``b`` and rank ``p``, an AND-OR over nine sources, and the port is
+registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits: word,
+bit positions, reassembly entry and slot).
+
+The window takes the next lookup in the same cycle when no slot is left,
+or when one slot is left and the spill register is free or issues in that
+cycle; the leftover slot then moves to the spill register. A lookup
+therefore stays a second cycle only when two or more slots are left over,
+which needs four slots in one bank, two banks with three, or a full bank
+queue. With k queried lengths spread uniformly over 32 banks, some bank
+gets three or more with probability 0.0093 (k = 5), 0.0182 (k = 6),
+0.0310 (k = 7) and 0.0484 (k = 8), which would cap a one-lookup window
+without a spill at 0.991 to 0.954 lookups a cycle. With the spill the
+window stalls only when two slots are left over (four in one bank, two
+triples, or a pair in the bank of the spill's slot), about 0.2% of lookups
+at k = 8 (0.998 lookups a cycle) and 0.02% at k = 5.
+A full bank or a full reassembly holds the window. The buffer then fills,
+and ``jl_req`` stops when its eight credits are gone.
 
 The issue stage keeps a room count per bank (0 to 8), less the queries
 issued and plus the entries the bank freed, which reach it one cycle late.
@@ -382,39 +411,48 @@ the held word.
 Reassembly
 ~~~~~~~~~~
 
-Reassembly is a ring of 16 entries in arrival order. An entry holds the
-context, the queried-length mask, the follower bit and a pending and a
-positive bit per slot. The 64 answer ports set and clear these bits through
-a decode of their 7-bit tag. The head is released when it has no pending
-slot, counting this cycle's answers, so a lookup leaves in the cycle its
-last answer arrives. Its positive lengths are the queried lengths ranked
-past 7 and those of the slots that answered positive (the rank is recomputed
-from the head's mask), or for a follower the positive set of the lookup
-released before. The release registers drive ``bf_prb_*`` or ``bf_rob_*``.
-A later pipeline stage returns ``popcount(mask) - popcount(positive)``
-probe-work credits and counts the positives.
+Reassembly is a ring of 16 entries in arrival order. A lookup takes one
+entry per pass, all allocated when the window takes it, so its entries are
+adjacent and a further pass finds its entry waiting. The first entry holds
+the context, the queried-length mask, the follower bit and the span. Every
+entry holds a pending and a positive bit per slot, set for the slots of its
+pass at allocation. The 64 answer ports set and clear these bits through a
+decode of their 7-bit tag (entry, slot). The head lookup is released when
+none of its entries has a pending slot, counting this cycle's answers, so a
+lookup leaves in the cycle its last answer arrives. The positive bit of
+each queried length is the slot bit at its rank (recomputed from the mask),
+or for a follower the positive set of the lookup released before. The
+release registers drive ``bf_prb_*`` or ``bf_rob_*``. A later pipeline
+stage returns ``popcount(mask) - popcount(positive)`` probe-work credits
+and counts the positives.
 
 Parity
 ~~~~~~
 
-Each read with bad parity is one error. The top level logs the one from the
-lowest-numbered bank on ``bf_err_valid`` and counts the others of the same
-cycle on ``bf_err_drops`` (6 bits), which ``jl_csr`` adds into the
-statistic at 0x18C.
+A read with bad parity is one error, raised once, in the cycle the word
+leaves the RAM. The answers of its group all test positive, also those
+answered from the held word later, but they raise nothing more. The error
+of the lowest-numbered bank is logged on ``bf_err_valid``, and the other
+errors of the same cycle are counted on ``bf_err_drops`` (6 bits), which
+``jl_csr`` adds into the statistic at 0x18C.
 
 For repair, each bank has one pending report (word address). A bad read
 fills it when it is empty, and a round-robin pick moves one pending report
 a cycle into the 4-entry queue to ``jl_upd``. A bad read that finds its
 bank's report taken by another word is not queued. The word is still bad,
 and every read of it answers positive and is reported again, so it is
-queued at a later read. The queue itself never drops. A word can be queued
+queued at a later read. A word that is never read again is never repaired,
+and no lookup uses it. The queue itself never drops. A word can be queued
 twice, and the engine then rewrites it twice from the same counters.
 
 Latency
 ~~~~~~~
 
-An unloaded lookup with one query takes 5 cycles, from ``idx_bf_valid`` to
-``bf_prb_valid``. A lookup with no query reaches ``bf_rob_valid`` in 2.
+An unloaded lookup takes 5 cycles from ``idx_bf_valid`` to
+``bf_prb_valid`` when no two of its queried words share a bank, and one
+more cycle for each further distinct word in one bank, because a bank
+reads one word a cycle. A lookup with no query reaches ``bf_rob_valid`` in
+2. Further passes add about six cycles each.
 
 .. list-table::
    :header-rows: 1
@@ -444,14 +482,16 @@ Full queues
      - when full
    * - input buffer (8)
      - never overflows: ``jl_req`` admits a lookup only with a credit
-   * - window (1)
+   * - window (1) and spill (1)
      - the next lookup waits in the buffer
    * - bank queue (8)
      - the slot waits in the window
    * - answers (2 a bank)
      - the bank does not read until at most two answers remain
    * - reassembly (16)
-     - the window does not take a lookup
+     - the window does not take a lookup whose span does not fit
+   * - replay queue (2)
+     - the window does not take a lookup with more than eight lengths
    * - repair report (1 a bank, queue of 4)
      - the word is reported again at its next read
    * - error log (1 a cycle)
@@ -470,27 +510,28 @@ The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
      - budget (cells)
      - main cost
    * - pack
-     - 16,000
+     - 17,000
      - 8 slots x 53 bits, 48-way select; length ranks
    * - input buffer
-     - 10,000
-     - 8 x 580 bits and the head select
+     - 12,000
+     - 8 x 589 bits and the head select
    * - issue
      - 28,000
-     - 64 ports x 8 slots x 55 bits, staging, window
+     - 64 ports x 9 sources x 55 bits, staging, window, spill
    * - banks (32)
      - 90,000
      - 2,800 a bank: queue 8 x 55 bits, age order, word compare, held
        word, two testers of six 64-way selects
    * - reassembly
-     - 28,000
-     - 64 answer ports decoded onto 16 x 8 slots, 16 x 160 bits of state,
+     - 30,000
+     - 64 answer ports decoded onto 16 x 8 slots, 16 x 166 bits of state,
        release ranks
-   * - top
-     - 6,000
-     - engine ports, parity log and reports, statistics
+   * - parity and top
+     - 10,000
+     - parity log and reports, replay queue and pass register (about 600
+       bits), engine ports, statistics
    * - total
-     - 178,000
+     - 187,000
      -
 
 Update engine

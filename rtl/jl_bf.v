@@ -544,11 +544,13 @@ module jl_bf #(
       .rep_pending(bf_perr_pending)
   );
 
-  // query statistics
+  // Query statistics. A follower's lengths count as queries, answered by
+  // its leader's reads, so the count does not depend on the traffic's order.
   reg [8*4-1:0] bf_query_grp;
   reg [8*4-1:0] bf_query_grp_q;
   reg [    3:0] bf_query_acc;
   reg [    6:0] bf_query_sum;
+  reg [    5:0] bf_borrowed_q;
 
   always @* begin
     for (g = 0; g < 8; g = g + 1) begin
@@ -558,7 +560,7 @@ module jl_bf #(
       end
       bf_query_grp[g*4+:4] = bf_query_acc;
     end
-    bf_query_sum = 7'd0;
+    bf_query_sum = {1'b0, bf_borrowed_q};
     for (g = 0; g < 8; g = g + 1) begin
       bf_query_sum = bf_query_sum + {3'b000, bf_query_grp_q[g*4+:4]};
     end
@@ -567,9 +569,11 @@ module jl_bf #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bf_query_grp_q  <= 32'd0;
+      bf_borrowed_q   <= 6'd0;
       bf_stat_queries <= 7'd0;
     end else begin
       bf_query_grp_q  <= bf_query_grp;
+      bf_borrowed_q   <= (bf_take && bf_head[REC_FOLLOW]) ? bf_head[REC_TOTAL+:6] : 6'd0;
       bf_stat_queries <= bf_query_sum;
     end
   end

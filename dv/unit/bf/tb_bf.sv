@@ -347,6 +347,7 @@ module tb;
   longint cycle;
   longint last_progress;
   longint stat_query_sum;
+  longint issued_sum;
   longint stat_pos_sum;
   longint stat_bypass_sum;
   longint bypass_count;
@@ -447,7 +448,6 @@ module tb;
         fe_prev_queried <= queried_of(lk);
         if (e.follow) begin
           e.has_query = 1'b0;
-          e.queries = 0;
           follower_count++;
         end
         sb.push_back(e);
@@ -471,6 +471,7 @@ module tb;
       if (idx_bf_valid) arrive_q.push_back(cycle);
       credit_sum += bf_req_pcredit_ret;
       stat_query_sum += bf_stat_queries;
+      issued_sum += $countones(dut.bf_stg_valid);
       stat_pos_sum += bf_stat_positives;
       stat_bypass_sum += bf_stat_bypass;
       if (bf_prb_valid && bf_rob_valid) begin
@@ -775,12 +776,12 @@ module tb;
         fixed_lk.hash[lengths[k]*HW+:5] = 5'd11;
         fixed_lk.hash[lengths[k]*HW+5+:12] = 12'(100 * k + 3);
       end
-      q0 = stat_query_sum;
+      q0 = issued_sum;
       run_traffic(MODE_IDENTICAL, 2000, rate_same[n]);
       drain();
-      if (stat_query_sum - q0 != n) begin
+      if (issued_sum - q0 != n) begin
         $error("identical stream of %0d lengths in one bank issued %0d queries", n,
-               stat_query_sum - q0);
+               issued_sum - q0);
         errors++;
       end
       if (rate_same[n] < 0.999) begin
@@ -809,7 +810,7 @@ module tb;
       bd_word = w;
       ->ev_load_one;
       #1;
-      q0 = stat_query_sum;
+      q0 = issued_sum;
       gen_mode = MODE_IDENTICAL;
       gen_enable = 1;
       repeat (200) @(posedge clk);
@@ -822,14 +823,14 @@ module tb;
       repeat (200) @(posedge clk);
       gen_enable = 0;
       drain();
-      if (pos_sum - pos0 < 150 || stat_query_sum - q0 < 2) begin
+      if (pos_sum - pos0 < 150 || issued_sum - q0 < 2) begin
         $error("stream across a filter write: %0d positives after it, %0d queries", pos_sum - pos0,
-               stat_query_sum - q0);
+               issued_sum - q0);
         errors++;
       end
 
       // index and hash-table write requests stop it as well
-      q0 = stat_query_sum;
+      q0 = issued_sum;
       gen_enable = 1;
       repeat (100) @(posedge clk);
       other_write <= 1'b1;
@@ -838,8 +839,8 @@ module tb;
       repeat (100) @(posedge clk);
       gen_enable = 0;
       drain();
-      if (stat_query_sum - q0 < 2 || stat_query_sum - q0 > 6) begin
-        $error("stream across an index write request issued %0d queries", stat_query_sum - q0);
+      if (issued_sum - q0 < 2 || issued_sum - q0 > 6) begin
+        $error("stream across an index write request issued %0d queries", issued_sum - q0);
         errors++;
       end
       blocked_checks++;

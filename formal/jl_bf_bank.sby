@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -I. jl_bf_bank.v jl_bf_bank_formal.sv --top jl_bf_bank_formal
+prep -top jl_bf_bank_formal
+memory_map
+
+[files]
+../rtl/include/jl_defs.vh
+../rtl/jl_bf_bank.v
+jl_bf_bank_formal.sv

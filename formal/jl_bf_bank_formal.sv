@@ -1,0 +1,211 @@
+// Formal harness for jl_bf_bank
+module jl_bf_bank_formal #(
+    parameter BF_WORD_AW = 1,
+    parameter TAG_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [               1:0] in_valid,
+    input logic [(2*BF_WORD_AW)-1:0] in_word,
+    input logic [            (2*36)-1:0] in_bits,
+    input logic [     (2*TAG_W)-1:0] in_tag,
+    input logic                      wr_req,
+    input logic                      wr_urgent,
+    input logic [    BF_WORD_AW-1:0] wr_word,
+    input logic [              63:0] wr_data,
+    input logic                      init_go,
+    input logic [    BF_WORD_AW-1:0] init_addr,
+    input logic                      pick,
+    input logic                      pick_port,
+    input logic [              64:0] ram_any
+);
+
+  localparam RAM_W = 65;
+  localparam WORDS = 1 << BF_WORD_AW;
+
+  logic                  wr_claim;
+  logic                  ram_en;
+  logic                  ram_we;
+  logic [BF_WORD_AW-1:0] ram_addr;
+  logic [     RAM_W-1:0] ram_wdata;
+  logic [     RAM_W-1:0] ram_rdata;
+  logic [           1:0] ans_valid_q;
+  logic [           1:0] ans_pos_q;
+  logic [ (2*TAG_W)-1:0] ans_tag_q;
+  logic [           1:0] freed_q;
+  logic                  perr_q;
+  logic [BF_WORD_AW-1:0] perr_word_q;
+  logic [           7:0] occupied;
+  logic [           7:0] read_state;
+
+  jl_bf_bank #(
+      .BF_WORD_AW(BF_WORD_AW),
+      .TAG_W     (TAG_W)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_word    (in_word),
+      .in_bits    (in_bits),
+      .in_tag     (in_tag),
+      .wr_req     (wr_req),
+      .wr_urgent  (wr_urgent),
+      .wr_word    (wr_word),
+      .wr_data    (wr_data),
+      .wr_claim   (wr_claim),
+      .init_go    (init_go),
+      .init_addr  (init_addr),
+      .ram_en     (ram_en),
+      .ram_we     (ram_we),
+      .ram_addr   (ram_addr),
+      .ram_wdata  (ram_wdata),
+      .ram_rdata  (ram_rdata),
+      .ans_valid_q(ans_valid_q),
+      .ans_pos_q  (ans_pos_q),
+      .ans_tag_q  (ans_tag_q),
+      .freed_q    (freed_q),
+      .perr_q     (perr_q),
+      .perr_word_q(perr_word_q),
+      .occupied   (occupied),
+      .read_state (read_state)
+  );
+
+  // The RAM returns any value on a read, so every word content, parity
+  // errors included, is covered.
+  always @(posedge clk) begin
+    if (ram_en && !ram_we) ram_rdata <= ram_any;
+  end
+
+  // reset in the first cycle
+  logic started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+  always @(*) begin
+    if (!started_q) assume (!rst_n);
+  end
+
+  // the issue stage's contract: port 1 only with port 0, never past the depth
+  always @(*) begin
+    assume (!in_valid[1] || in_valid[0]);
+    assume ($countones(occupied) + $countones(in_valid) <= 8);
+  end
+
+  // One incoming query, chosen by pick, is followed until it is answered.
+  logic                  track_q;
+  logic [           2:0] track_idx_q;
+  logic [BF_WORD_AW-1:0] track_word_q;
+  logic [          35:0] track_bits_q;
+  logic [     TAG_W-1:0] track_tag_q;
+  logic                  track_read_q;
+  logic [           2:0] track_age_q;
+  logic                  track_data_ok_q;
+  logic [     RAM_W-1:0] track_data_q;
+  logic                  answered_q;
+  logic                  answer_port_q;
+  logic                  answer_pos_q;
+  logic                  answer_due_q;
+  logic [     RAM_W-1:0] answer_data_q;
+
+  wire [7:0] slot0 = dut.bk_slot0;
+  wire [7:0] slot1 = dut.bk_slot1;
+  wire [7:0] give = dut.bk_give0 | dut.bk_give1;
+  wire       take = pick && !track_q && !answered_q && in_valid[pick_port];
+  wire [7:0] take_slot = pick_port ? slot1 : slot0;
+  logic [2:0] take_idx;
+  always @(*) begin
+    take_idx = 3'd0;
+    for (int i = 0; i < 8; i++) if (take_slot[i]) take_idx = 3'(i);
+  end
+  wire       tracked_given = track_q && give[track_idx_q];
+  wire       tracked_port = dut.bk_give1[track_idx_q];
+
+  // expected answer from the word the tracked query's read returned
+  function automatic logic positive(logic [RAM_W-1:0] w, logic [35:0] bits);
+    logic all_set = 1'b1;
+    for (int k = 0; k < 6; k++) if (!w[bits[k*6+:6]]) all_set = 1'b0;
+    return (^w) || all_set;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_q         <= 1'b0;
+      track_read_q    <= 1'b0;
+      track_age_q     <= 3'd0;
+      track_data_ok_q <= 1'b0;
+      answered_q      <= 1'b0;
+      answer_due_q    <= 1'b0;
+    end else begin
+      answer_due_q <= tracked_given;
+      if (take) begin
+        track_q      <= 1'b1;
+        track_idx_q  <= take_idx;
+        track_word_q <= in_word[pick_port*BF_WORD_AW+:BF_WORD_AW];
+        track_bits_q <= in_bits[pick_port*36+:36];
+        track_tag_q  <= in_tag[pick_port*TAG_W+:TAG_W];
+      end else if (tracked_given) begin
+        track_q       <= 1'b0;
+        answered_q    <= 1'b1;
+        answer_port_q <= tracked_port;
+        answer_pos_q  <= positive(track_data_ok_q ? track_data_q : ram_rdata, track_bits_q);
+        answer_data_q <= track_data_ok_q ? track_data_q : ram_rdata;
+      end
+      if (take || tracked_given) begin
+        track_read_q    <= take && dut.bk_read &&
+            (pick_port ? dut.bk_in_cover[1] : dut.bk_in_cover[0]);
+        track_age_q     <= 3'd0;
+        track_data_ok_q <= 1'b0;
+      end else if (track_q) begin
+        if (dut.bk_read_q[track_idx_q]) begin
+          track_read_q <= 1'b1;
+          track_age_q  <= track_age_q + 3'd1;
+        end else if (dut.bk_cover[track_idx_q]) begin
+          track_read_q <= 1'b1;
+        end
+        if (track_read_q && dut.bk_rd_b_q && !track_data_ok_q) begin
+          track_data_ok_q <= 1'b1;
+          track_data_q    <= ram_rdata;
+        end
+      end
+    end
+  end
+
+  // properties
+  always @(*) begin
+    if (rst_n && started_q) begin
+      // the query stays in its entry, unchanged, until it is answered
+      a_kept : assert (!track_q || (dut.bk_valid_q[track_idx_q] &&
+          dut.bk_word_q[track_idx_q*BF_WORD_AW+:BF_WORD_AW] == track_word_q &&
+          dut.bk_bits_q[track_idx_q*36+:36] == track_bits_q &&
+          dut.bk_tag_q[track_idx_q*TAG_W+:TAG_W] == track_tag_q));
+      a_not_reused : assert (!track_q || (!slot0[track_idx_q] && !slot1[track_idx_q]));
+      // answered once, with its tag, from a read of its own word
+      a_once : assert (!(answered_q && !track_q && answer_due_q) ||
+          (ans_valid_q[answer_port_q] &&
+           ans_tag_q[answer_port_q*TAG_W+:TAG_W] == track_tag_q));
+      a_read_word : assert (!(track_q && !dut.bk_read_q[track_idx_q] && dut.bk_cover[track_idx_q]) ||
+          (ram_en && !ram_we && ram_addr == track_word_q));
+      a_read_in_word : assert (!(take && dut.bk_read &&
+          (pick_port ? dut.bk_in_cover[1] : dut.bk_in_cover[0])) ||
+          (ram_en && !ram_we && ram_addr == in_word[pick_port*BF_WORD_AW+:BF_WORD_AW]));
+      a_given_read : assert (!tracked_given || dut.bk_read_q[track_idx_q]);
+      a_given_data : assert (!tracked_given || (track_data_ok_q ? dut.bk_data == track_data_q :
+          (dut.bk_rd_b_q && dut.bk_data == ram_rdata)));
+      a_value : assert (!(answered_q && answer_due_q) || ans_pos_q[answer_port_q] == answer_pos_q);
+      a_parity : assert (!(answered_q && answer_due_q && ^answer_data_q) || ans_pos_q[answer_port_q]);
+      // once read it is answered within four cycles
+      a_freed : assert (!answer_due_q || !dut.bk_valid_q[track_idx_q]);
+      a_rate : assert (!track_q || track_age_q <= 3'd3);
+      a_read_subset : assert ((dut.bk_read_q & ~dut.bk_valid_q) == 8'd0);
+    end
+  end
+
+  // reachability
+  always @(*) begin
+    if (rst_n && started_q) begin
+      c_group : cover ($countones(dut.bk_read_q) >= 4);
+      c_late : cover (answered_q && answer_due_q && track_data_ok_q);
+      c_bad : cover (answered_q && answer_due_q && ^answer_data_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -I. jl_bf_rank.v jl_bf_reasm.v jl_bf_reasm_formal.sv --top jl_bf_reasm_formal
+prep -top jl_bf_reasm_formal
+memory_map
+
+[files]
+../rtl/include/jl_defs.vh
+../rtl/jl_bf_rank.v
+../rtl/jl_bf_reasm.v
+jl_bf_reasm_formal.sv
