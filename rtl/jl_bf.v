@@ -5,8 +5,8 @@
 // answers are collected per lookup in arrival order, and the lookup goes to
 // jl_prb when a length tested positive, or to jl_rob when none did. A lookup
 // that repeats the one before it takes that lookup's answers. A lookup with
-// more than eight queried lengths has its hashes replayed by jl_req for each
-// further pass of eight.
+// more than sixteen queried lengths has its hashes replayed by jl_req for
+// each further pass of eight.
 module jl_bf #(
     parameter BF_WORD_AW = 12
 ) (
@@ -76,9 +76,12 @@ module jl_bf #(
 
   // unit sizes
   localparam RA_AW = 4;
-  localparam NSLOT = 8;
+  localparam NSLOT = 16;
+  localparam NPASS = 8;
   localparam TAG_W = RA_AW + 3;
   localparam NPORT = 2 * JL_BF_BANKS;
+  localparam NANS = JL_BF_BANKS;
+  localparam QDEPTH = 4;
   localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
   localparam RAM_W = JL_BF_WORD_W + 1;
   localparam WORDS = 1 << BF_WORD_AW;
@@ -199,7 +202,7 @@ module jl_bf #(
   wire [NPORT*BF_WORD_AW-1:0] bf_stg_word;
   wire [    NPORT*BITS_W-1:0] bf_stg_bits;
   wire [     NPORT*TAG_W-1:0] bf_stg_tag;
-  wire [   JL_BF_BANKS*2-1:0] bf_freed;
+  wire [     JL_BF_BANKS-1:0] bf_freed;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   JL_BF_BANKS*4-1:0] bf_space;
@@ -217,8 +220,8 @@ module jl_bf #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg               bf_rp_wait_q;
   reg               bf_cont_valid_q;
-  reg  [NSLOT*JL_H_BF_W-1:0] bf_cont_hash_q;
-  reg  [     NSLOT-1:0] bf_cont_svalid_q;
+  reg  [NPASS*JL_H_BF_W-1:0] bf_cont_hash_q;
+  reg  [     NPASS-1:0] bf_cont_svalid_q;
   reg  [     RA_AW-1:0] bf_cont_id_q;
   wire              bf_cont_take;
   wire              bf_take_ok;
@@ -227,8 +230,8 @@ module jl_bf #(
   wire              bf_rp_last;
 
   // a lookup that needs further passes waits for room in the replay queue
-  assign bf_take_ok = bf_ra_ready && (bf_head[REC_SPAN+:3] == 3'd1 || bf_rp_ready);
-  assign bf_rp_push = bf_take && bf_head[REC_SPAN+:3] != 3'd1;
+  assign bf_take_ok = bf_ra_ready && (bf_head[REC_SPAN+:3] <= 3'd2 || bf_rp_ready);
+  assign bf_rp_push = bf_take && bf_head[REC_SPAN+:3] > 3'd2;
 
   jl_fifo #(
       .WIDTH(RP_W),
@@ -264,7 +267,7 @@ module jl_bf #(
     if (!rst_n) begin
       bf_req_replay_valid <= 1'b0;
       bf_rp_wait_q        <= 1'b0;
-      bf_rp_pass_q        <= 3'd1;
+      bf_rp_pass_q        <= 3'd2;
       bf_cont_valid_q     <= 1'b0;
     end else begin
       bf_req_replay_valid <= bf_rp_valid && !bf_rp_wait_q && !bf_req_replay_valid &&
@@ -275,7 +278,7 @@ module jl_bf #(
         bf_rp_wait_q <= 1'b0;
       end
       if (req_bf_replay) begin
-        bf_rp_pass_q <= bf_rp_last ? 3'd1 : bf_rp_pass_q + 3'd1;
+        bf_rp_pass_q <= bf_rp_last ? 3'd2 : bf_rp_pass_q + 3'd1;
       end
       if (req_bf_replay) begin
         bf_cont_valid_q <= 1'b1;
@@ -289,8 +292,8 @@ module jl_bf #(
     bf_req_replay_family <= bf_rp_head[64];
     bf_req_replay_prefix <= bf_rp_head[0+:64];
     if (req_bf_replay) begin
-      bf_cont_hash_q   <= bf_slot_hash;
-      bf_cont_svalid_q <= bf_slot_valid;
+      bf_cont_hash_q   <= bf_slot_hash[0+:NPASS*JL_H_BF_W];
+      bf_cont_svalid_q <= bf_slot_valid[0+:NPASS];
       bf_cont_id_q     <= bf_rp_base + {{(RA_AW - 3) {1'b0}}, bf_rp_pass_q};
     end
   end
@@ -389,15 +392,15 @@ module jl_bf #(
   end
 
   // banks
-  wire [                 NPORT-1:0] bf_ans_valid;
-  wire [                 NPORT-1:0] bf_ans_pos;
-  wire [           NPORT*TAG_W-1:0] bf_ans_tag;
+  wire [                  NANS-1:0] bf_ans_valid;
+  wire [                  NANS-1:0] bf_ans_pos;
+  wire [            NANS*TAG_W-1:0] bf_ans_tag;
   wire [           JL_BF_BANKS-1:0] bf_perr;
   wire [JL_BF_BANKS*BF_WORD_AW-1:0] bf_perr_word;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         JL_BF_BANKS*8-1:0] bf_occupied;
-  wire [         JL_BF_BANKS*8-1:0] bf_read_state;
+  wire [    JL_BF_BANKS*QDEPTH-1:0] bf_occupied;
+  wire [    JL_BF_BANKS*QDEPTH-1:0] bf_read_state;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar gb;
@@ -431,14 +434,14 @@ module jl_bf #(
           .ram_addr   (ram_addr),
           .ram_wdata  (ram_wdata),
           .ram_rdata  (ram_rdata),
-          .ans_valid_q(bf_ans_valid[gb*2+:2]),
-          .ans_pos_q  (bf_ans_pos[gb*2+:2]),
-          .ans_tag_q  (bf_ans_tag[gb*2*TAG_W+:2*TAG_W]),
-          .freed_q    (bf_freed[gb*2+:2]),
+          .ans_valid_q(bf_ans_valid[gb]),
+          .ans_pos_q  (bf_ans_pos[gb]),
+          .ans_tag_q  (bf_ans_tag[gb*TAG_W+:TAG_W]),
+          .freed_q    (bf_freed[gb]),
           .perr_q     (bf_perr[gb]),
           .perr_word_q(bf_perr_word[gb*BF_WORD_AW+:BF_WORD_AW]),
-          .occupied   (bf_occupied[gb*8+:8]),
-          .read_state (bf_read_state[gb*8+:8])
+          .occupied   (bf_occupied[gb*QDEPTH+:QDEPTH]),
+          .read_state (bf_read_state[gb*QDEPTH+:QDEPTH])
       );
 
       jl_ram_sp #(
@@ -461,7 +464,7 @@ module jl_bf #(
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      RA_AW:0] bf_ra_occupancy;
-  wire [(1<<RA_AW)*NSLOT-1:0] bf_ra_pending;
+  wire [(1<<RA_AW)*NPASS-1:0] bf_ra_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jl_bf_reasm #(
@@ -478,7 +481,7 @@ module jl_bf #(
       .alloc_short_nh     (bf_head[REC_CTX+CX_SNH+:20]),
       .alloc_uncorrectable(bf_head[REC_CTX+CX_UNC]),
       .alloc_queried      (bf_head[REC_QUERIED+:JL_NLONG]),
-      .alloc_slot_valid   (bf_head[REC_SVALID+:NSLOT]),
+      .alloc_slot_valid   (bf_head[REC_SVALID+:NPASS]),
       .alloc_follow       (bf_head[REC_FOLLOW]),
       .alloc_span         (bf_head[REC_SPAN+:3]),
       .alloc_total        (bf_head[REC_TOTAL+:6]),

@@ -1,9 +1,9 @@
-// One filter bank's queue, read and test. Queries wait in eight entries.
+// One filter bank's queue, read and test. Queries wait in four entries.
 // When the bank may read, the oldest waiting query (an incoming one when
 // none waits) picks the word, and every waiting or incoming query for that
-// word is marked read. The word is tested against two read queries a cycle,
+// word is marked read. The word is tested against one read query a cycle,
 // from the RAM output in the first cycle and from the held copy after, and
-// the bank reads again only when at most two read queries remain. An engine
+// the bank reads again only when at most one read query remains. An engine
 // write takes the RAM in a cycle without a read, or at once when urgent.
 module jl_bf_bank #(
     parameter BF_WORD_AW = 12,
@@ -32,14 +32,14 @@ module jl_bf_bank #(
     output reg  [          64:0] ram_wdata,
     input  wire [          64:0] ram_rdata,
 
-    output reg  [            1:0] ans_valid_q,
-    output reg  [            1:0] ans_pos_q,
-    output reg  [(2*TAG_W)-1:0] ans_tag_q,
-    output reg  [            1:0] freed_q,
+    output reg                    ans_valid_q,
+    output reg                    ans_pos_q,
+    output reg  [      TAG_W-1:0] ans_tag_q,
+    output reg                    freed_q,
     output reg                    perr_q,
     output reg  [ BF_WORD_AW-1:0] perr_word_q,
-    output wire [            7:0] occupied,
-    output wire [            7:0] read_state
+    output wire [            3:0] occupied,
+    output wire [            3:0] read_state
 );
 
   // the shared list holds every unit's constants
@@ -47,7 +47,7 @@ module jl_bf_bank #(
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DEPTH = 8;
+  localparam DEPTH = 4;
   localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
   localparam RAM_W = JL_BF_WORD_W + 1;
 
@@ -78,50 +78,36 @@ module jl_bf_bank #(
   reg     [         DEPTH-1:0] bk_cover;
   reg     [               1:0] bk_in_cover;
   reg     [   DEPTH*DEPTH-1:0] bk_age_next;
-  reg                          bk_two_left;
+  reg                          bk_one_left;
 
   // answers
   reg     [         DEPTH-1:0] bk_give0;
-  reg     [         DEPTH-1:0] bk_give1;
   reg     [        BITS_W-1:0] bk_bits0;
-  reg     [        BITS_W-1:0] bk_bits1;
   reg     [         TAG_W-1:0] bk_tag0;
-  reg     [         TAG_W-1:0] bk_tag1;
   reg     [         RAM_W-1:0] bk_data;
   reg                          bk_bad;
   reg     [  JL_BF_WORD_W-1:0] bk_bits_word;
   reg                          bk_set0;
-  reg                          bk_set1;
 
   wire                         bk_any_wait;
   wire                         bk_cand;
   wire                         bk_read_ok;
   wire                         bk_read;
   wire                         bk_give_any0;
-  wire                         bk_give_any1;
 
   assign occupied = bk_valid_q;
   assign read_state = bk_read_q;
 
-  // the bank may read when the read queries left will all be answered this cycle
+  // the bank may read when the read query left, if any, is answered this cycle
   always @* begin
     bk_wait = bk_valid_q & ~bk_read_q;
-    bk_two_left = 1'b1;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      for (j = i + 1; j < DEPTH; j = j + 1) begin
-        for (k = j + 1; k < DEPTH; k = k + 1) begin
-          if (bk_read_q[i] && bk_read_q[j] && bk_read_q[k]) begin
-            bk_two_left = 1'b0;
-          end
-        end
-      end
-    end
+    bk_one_left = ((bk_read_q & (bk_read_q - {{(DEPTH - 1) {1'b0}}, 1'b1})) == {DEPTH{1'b0}});
   end
 
   assign bk_any_wait = |bk_wait;
   assign bk_cand = bk_any_wait || in_valid[0];
-  assign bk_read_ok = bk_two_left && !init_go;
-  assign wr_claim = wr_req && !init_go && (!bk_cand || !bk_two_left || wr_urgent);
+  assign bk_read_ok = bk_one_left && !init_go;
+  assign wr_claim = wr_req && !init_go && (!bk_cand || !bk_one_left || wr_urgent);
   assign bk_read = bk_cand && bk_read_ok && !wr_claim;
   assign ram_en = init_go || wr_claim || bk_read;
   assign ram_we = init_go || wr_claim;
@@ -203,38 +189,25 @@ module jl_bf_bank #(
     end
   end
 
-  // the two lowest read entries are answered
+  // the lowest read entry is answered
   always @* begin
     bk_give0 = {DEPTH{1'b0}};
-    bk_give1 = {DEPTH{1'b0}};
-    bk_found  = 1'b0;
+    bk_found = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (bk_read_q[i] && !bk_found) begin
         bk_give0[i] = 1'b1;
         bk_found = 1'b1;
       end
     end
-    bk_found = 1'b0;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (bk_read_q[i] && !bk_give0[i] && !bk_found) begin
-        bk_give1[i] = 1'b1;
-        bk_found = 1'b1;
-      end
-    end
     bk_bits0 = {BITS_W{1'b0}};
-    bk_bits1 = {BITS_W{1'b0}};
     bk_tag0  = {TAG_W{1'b0}};
-    bk_tag1  = {TAG_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       bk_bits0 = bk_bits0 | ({BITS_W{bk_give0[i]}} & bk_bits_q[i*BITS_W+:BITS_W]);
-      bk_bits1 = bk_bits1 | ({BITS_W{bk_give1[i]}} & bk_bits_q[i*BITS_W+:BITS_W]);
       bk_tag0  = bk_tag0 | ({TAG_W{bk_give0[i]}} & bk_tag_q[i*TAG_W+:TAG_W]);
-      bk_tag1  = bk_tag1 | ({TAG_W{bk_give1[i]}} & bk_tag_q[i*TAG_W+:TAG_W]);
     end
   end
 
   assign bk_give_any0 = |bk_give0;
-  assign bk_give_any1 = |bk_give1;
 
   // test: six selects on the word, positive on bad parity
   always @* begin
@@ -242,10 +215,8 @@ module jl_bf_bank #(
     bk_bad  = ^bk_data;
     bk_bits_word = bk_data[JL_BF_WORD_W-1:0];
     bk_set0 = 1'b1;
-    bk_set1 = 1'b1;
     for (k = 0; k < JL_BF_K; k = k + 1) begin
       bk_set0 = bk_set0 && bk_bits_word[bk_bits0[k*JL_BF_BIT_W+:JL_BF_BIT_W]];
-      bk_set1 = bk_set1 && bk_bits_word[bk_bits1[k*JL_BF_BIT_W+:JL_BF_BIT_W]];
     end
   end
 
@@ -256,19 +227,19 @@ module jl_bf_bank #(
       bk_read_q   <= {DEPTH{1'b0}};
       bk_age_q    <= {(DEPTH * DEPTH) {1'b0}};
       bk_rd_b_q   <= 1'b0;
-      ans_valid_q <= 2'b00;
-      ans_pos_q   <= 2'b00;
-      freed_q     <= 2'd0;
+      ans_valid_q <= 1'b0;
+      ans_pos_q   <= 1'b0;
+      freed_q     <= 1'b0;
       perr_q      <= 1'b0;
     end else begin
-      bk_valid_q <= (bk_valid_q & ~bk_give0 & ~bk_give1) | bk_slot0 | bk_slot1;
-      bk_read_q <= (bk_read_q & ~bk_give0 & ~bk_give1) | bk_cover |
+      bk_valid_q <= (bk_valid_q & ~bk_give0) | bk_slot0 | bk_slot1;
+      bk_read_q <= (bk_read_q & ~bk_give0) | bk_cover |
           (bk_slot0 & {DEPTH{bk_in_cover[0]}}) | (bk_slot1 & {DEPTH{bk_in_cover[1]}});
       bk_age_q <= bk_age_next;
       bk_rd_b_q <= bk_read;
-      ans_valid_q <= {bk_give_any1, bk_give_any0};
-      ans_pos_q <= {bk_give_any1 && (bk_bad || bk_set1), bk_give_any0 && (bk_bad || bk_set0)};
-      freed_q <= {1'b0, bk_give_any0} + {1'b0, bk_give_any1};
+      ans_valid_q <= bk_give_any0;
+      ans_pos_q <= bk_give_any0 && (bk_bad || bk_set0);
+      freed_q <= bk_give_any0;
       perr_q <= bk_rd_b_q && ^ram_rdata;
     end
   end
@@ -291,7 +262,7 @@ module jl_bf_bank #(
   always @(posedge clk) begin
     bk_word_b_q <= ram_addr;
     perr_word_q <= bk_word_b_q;
-    ans_tag_q   <= {bk_tag1, bk_tag0};
+    ans_tag_q   <= bk_tag0;
     if (bk_rd_b_q) begin
       bk_held_q <= ram_rdata;
     end

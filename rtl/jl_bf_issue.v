@@ -1,5 +1,5 @@
 // Query issue. One lookup (or one further pass of a lookup with more than
-// eight lengths) sits in the window with its eight slots. A slot goes to
+// sixteen lengths) sits in the window with its sixteen slots. A slot goes to
 // port 0 or 1 of its bank by its rank among the pending slots of that bank,
 // and it issues when the bank has room for it. A lone slot left over after a
 // cycle moves to the spill register, which holds rank 0 of its bank, so the
@@ -14,8 +14,8 @@ module jl_bf_issue #(
     input wire rst_n,
 
     input  wire              in_valid,
-    input  wire [(8*53)-1:0] in_slot_hash,
-    input  wire [       7:0] in_slot_valid,
+    input  wire [(16*53)-1:0] in_slot_hash,
+    input  wire [       15:0] in_slot_valid,
     input  wire              ra_ready,
     input  wire [ RA_AW-1:0] ra_id,
     output wire              in_take,
@@ -26,7 +26,7 @@ module jl_bf_issue #(
     input  wire [ RA_AW-1:0] cont_id,
     output wire              cont_take,
 
-    input wire [(32*2)-1:0] bank_freed,
+    input wire [31:0] bank_freed,
 
     output reg  [                 63:0] stg_valid_q,
     output reg  [ (64*BF_WORD_AW)-1:0] stg_word_q,
@@ -40,15 +40,15 @@ module jl_bf_issue #(
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NSLOT = 8;
-  localparam SLOT_W = 3;
-  localparam TAG_W = RA_AW + SLOT_W;
+  localparam NSLOT = 16;
+  localparam NCONT = 8;
+  localparam SLOT_W = 4;
+  localparam TAG_W = RA_AW + 3;
   localparam HW = JL_H_BF_W;
   localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
   localparam NPORT = 2 * JL_BF_BANKS;
   localparam SPACE_W = 4;
-  localparam [SPACE_W-1:0] QUEUE_DEPTH = 4'd8;
-  localparam FREED_W = 2;
+  localparam [SPACE_W-1:0] QUEUE_DEPTH = 4'd4;
 
   integer                         b;
   integer                         i;
@@ -176,7 +176,7 @@ module jl_bf_issue #(
           is_sp_hash_q[JL_H_BF_BIT_LSB+:BITS_W];
       is_stg_tag[(b*2)*TAG_W+:TAG_W] = {TAG_W{is_hit}} & is_sp_tag_q;
       for (j = 0; j < NSLOT; j = j + 1) begin
-        is_tag = {is_w_id_q, j[SLOT_W-1:0]};
+        is_tag = {is_w_id_q + {{(RA_AW - 1) {1'b0}}, j[3]}, j[2:0]};
         for (i = 0; i < 2; i = i + 1) begin
           is_hit = is_go[j] && (is_port[j] == i[0]) &&
               (is_bank[j*JL_BF_BANK_W+:JL_BF_BANK_W] == b[JL_BF_BANK_W-1:0]);
@@ -199,7 +199,7 @@ module jl_bf_issue #(
       is_taken = {{(SPACE_W - 1) {1'b0}}, is_stg_valid[b*2]} +
           {{(SPACE_W - 1) {1'b0}}, is_stg_valid[b*2+1]};
       is_space_next[b*SPACE_W+:SPACE_W] = is_space_q[b*SPACE_W+:SPACE_W] - is_taken +
-          {{(SPACE_W - FREED_W) {1'b0}}, bank_freed[b*FREED_W+:FREED_W]};
+          {{(SPACE_W - 1) {1'b0}}, bank_freed[b]};
     end
   end
 
@@ -216,7 +216,8 @@ module jl_bf_issue #(
       stg_valid_q <= is_stg_valid;
       if (is_w_done) begin
         is_w_valid_q <= in_take || cont_take;
-        is_w_pend_q  <= cont_take ? cont_slot_valid : in_take ? in_slot_valid : {NSLOT{1'b0}};
+        is_w_pend_q  <= cont_take ? {{(NSLOT - NCONT) {1'b0}}, cont_slot_valid} :
+            in_take ? in_slot_valid : {NSLOT{1'b0}};
       end else begin
         is_w_pend_q <= is_pend_next;
       end
@@ -232,14 +233,14 @@ module jl_bf_issue #(
   always @(posedge clk) begin
     if (cont_take) begin
       is_w_id_q   <= cont_id;
-      is_w_hash_q <= cont_slot_hash;
+      is_w_hash_q <= {{((NSLOT - NCONT) * HW) {1'b0}}, cont_slot_hash};
     end else if (in_take) begin
       is_w_id_q   <= ra_id;
       is_w_hash_q <= in_slot_hash;
     end
     if (is_spill) begin
       is_sp_hash_q <= is_left_hash;
-      is_sp_tag_q  <= {is_w_id_q, is_left_idx};
+      is_sp_tag_q  <= {is_w_id_q + {{(RA_AW - 1) {1'b0}}, is_left_idx[3]}, is_left_idx[2:0]};
     end
     stg_word_q <= is_stg_word;
     stg_bits_q <= is_stg_bits;

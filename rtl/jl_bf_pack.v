@@ -1,6 +1,6 @@
 // Filter input packing. The hashes of a lookup's queried lengths go into
-// eight slots by rank, longest first: ranks 0 to 7 on arrival, and ranks
-// 8p to 8p+7 when the request unit replays the lookup's hashes for pass p.
+// slots by rank, longest first: ranks 0 to 15 on arrival, and ranks 8p to
+// 8p+7 when the request unit replays the lookup's hashes for pass p (2 to 5).
 // A lookup that repeats the one before it, as told by the request unit's
 // same-prefix bits, is marked a follower and gets no slot.
 module jl_bf_pack (
@@ -20,8 +20,8 @@ module jl_bf_pack (
     output reg  [       47:0] pk_queried,
     output wire [        5:0] pk_total,
     output reg  [        2:0] pk_span,
-    output reg  [ (8*53)-1:0] pk_slot_hash,
-    output reg  [        7:0] pk_slot_valid,
+    output reg  [(16*53)-1:0] pk_slot_hash,
+    output reg  [       15:0] pk_slot_valid,
     output reg                pk_follow,
     output reg  [        6:0] pk_credit_q
 );
@@ -31,7 +31,8 @@ module jl_bf_pack (
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NSLOT = 8;
+  localparam NSLOT = 16;
+  localparam NPASS = 8;
   localparam RANK_W = 6;
   localparam [JL_NLONG-1:0] V4_LENGTHS = {{(JL_NLONG - JL_NLONG_V4) {1'b0}}, {JL_NLONG_V4{1'b1}}};
 
@@ -77,7 +78,7 @@ module jl_bf_pack (
         pk_slot_hash[j*JL_H_BF_W+:JL_H_BF_W] = pk_slot_hash[j*JL_H_BF_W+:JL_H_BF_W] |
             ({JL_H_BF_W{pk_pick[j*JL_NLONG+i]}} & in_hash[i*JL_H_BF_W+:JL_H_BF_W]);
       end
-      pk_slot_valid[j] = !pk_follow && (pk_total > pk_want);
+      pk_slot_valid[j] = !pk_follow && (pk_total > pk_want) && (!in_replay || j < NPASS);
     end
   end
 

@@ -27,9 +27,9 @@ module jl_bf_reasm #(
     output wire             alloc_ready,
     output wire [RA_AW-1:0] alloc_id,
 
-    input wire [              63:0] ans_valid,
-    input wire [              63:0] ans_pos,
-    input wire [(64*(RA_AW+3))-1:0] ans_tag,
+    input wire [              31:0] ans_valid,
+    input wire [              31:0] ans_pos,
+    input wire [(32*(RA_AW+3))-1:0] ans_tag,
 
     output reg        prb_valid_q,
     output reg [ 6:0] prb_slot_q,
@@ -60,7 +60,7 @@ module jl_bf_reasm #(
   localparam NSLOT = 8;
   localparam SLOT_W = 3;
   localparam TAG_W = RA_AW + SLOT_W;
-  localparam NANS = 64;
+  localparam NANS = 32;
   localparam RANK_W = 6;
   localparam MAX_SPAN = 6;
   localparam GROUP = 8;
@@ -105,7 +105,7 @@ module jl_bf_reasm #(
   reg     [            NSLOT-1:0] ra_spos_now;
   reg     [       JL_NLONG-1:0] ra_rank_pos;
   reg     [         RANK_W-1:0] ra_rank;
-  reg     [ MAX_SPAN*NSLOT-1:0] ra_group_spos;
+  reg     [             63:0] ra_group_spos;
   reg                           ra_group_done;
   reg     [          RA_AW-1:0] ra_entry;
   reg     [          RA_AW-1:0] ra_at;
@@ -173,7 +173,7 @@ module jl_bf_reasm #(
     alloc_slot
   };
 
-  // answers of every bank port, by entry and slot
+  // answers of every bank, by entry and slot
   always @* begin
     ra_hit = {(DEPTH * NSLOT) {1'b0}};
     ra_set = {(DEPTH * NSLOT) {1'b0}};
@@ -208,7 +208,7 @@ module jl_bf_reasm #(
   // the head lookup's further entries: none pending, and their positive slots
   always @* begin
     ra_group_done = 1'b1;
-    ra_group_spos = {(MAX_SPAN * NSLOT) {1'b0}};
+    ra_group_spos = 64'd0;
     for (k = 1; k < MAX_SPAN; k = k + 1) begin
       ra_entry = ra_head + k[RA_AW-1:0];
       if (k < ra_span) begin

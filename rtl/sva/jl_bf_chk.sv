@@ -44,16 +44,16 @@ module jl_bf_chk #(
     input wire [                63:0] bf_stg_valid,
     input wire [  (64*(RA_AW+3))-1:0] bf_stg_tag,
     input wire [              (32*4)-1:0] bf_space,
-    input wire [              (32*2)-1:0] bf_freed,
-    input wire [              (32*8)-1:0] bf_occupied,
-    input wire [                63:0] bf_ans_valid,
-    input wire [  (64*(RA_AW+3))-1:0] bf_ans_tag,
+    input wire [                31:0] bf_freed,
+    input wire [              (32*4)-1:0] bf_occupied,
+    input wire [                31:0] bf_ans_valid,
+    input wire [  (32*(RA_AW+3))-1:0] bf_ans_tag,
     input wire [                31:0] bf_perr,
     input wire [                 2:0] bf_perr_count
 );
 
   localparam BUF_DEPTH = 8;
-  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_DEPTH = 4;
   localparam RA_DEPTH = 1 << RA_AW;
   localparam TAG_W = RA_AW + 3;
 
@@ -93,9 +93,9 @@ module jl_bf_chk #(
   logic [31:0] bank_room_ok;
   always_comb begin
     for (int b = 0; b < 32; b++) begin
-      automatic int occ = $countones(bf_occupied[b*8+:8]);
+      automatic int occ = $countones(bf_occupied[b*4+:4]);
       automatic int stg = $countones(bf_stg_valid[b*2+:2]);
-      bank_ok[b] = (int'(bf_space[b*4+:4]) + occ + stg + int'(bf_freed[b*2+:2]) == QUEUE_DEPTH);
+      bank_ok[b] = (int'(bf_space[b*4+:4]) + occ + stg + int'(bf_freed[b]) == QUEUE_DEPTH);
       bank_room_ok[b] = (occ + stg <= QUEUE_DEPTH) && !(bf_stg_valid[b*2+1] && !bf_stg_valid[b*2]);
     end
   end
@@ -124,7 +124,7 @@ module jl_bf_chk #(
       automatic bit dup = 1'b0;
       automatic bit stray = 1'b0;
       automatic bit early = 1'b0;
-      for (int a = 0; a < 64; a++) begin
+      for (int a = 0; a < 32; a++) begin
         if (bf_ans_valid[a]) begin
           automatic int t = bf_ans_tag[a*TAG_W+:TAG_W];
           if (!outstanding[t]) stray = 1'b1;
@@ -165,7 +165,7 @@ module jl_bf_chk #(
   logic group_pending;
   always_comb begin
     automatic logic [RA_DEPTH*8-1:0] hits = '0;
-    for (int a = 0; a < 64; a++) begin
+    for (int a = 0; a < 32; a++) begin
       if (bf_ans_valid[a]) hits[bf_ans_tag[a*TAG_W+:TAG_W]] = 1'b1;
     end
     group_pending = 1'b0;
@@ -310,22 +310,20 @@ module jl_bf_bank_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire [               1:0] in_valid,
-    input wire [(2*BF_WORD_AW)-1:0] in_word,
-    input wire [            7:0] bk_valid_q,
-    input wire [            7:0] bk_read_q,
-    input wire [            7:0] bk_give0,
-    input wire [            7:0] bk_give1,
-    input wire [(8*BF_WORD_AW)-1:0] bk_word_q,
-    input wire [         (8*36)-1:0] bk_bits_q,
-    input wire                   bk_read,
-    input wire                   bk_rd_b_q,
-    input wire [BF_WORD_AW-1:0]  ram_addr,
-    input wire [            64:0] ram_rdata,
-    input wire                   ram_en,
-    input wire                   ram_we,
-    input wire [             1:0] ans_valid_q,
-    input wire [             1:0] ans_pos_q
+    input wire [                 1:0] in_valid,
+    input wire [                 3:0] bk_valid_q,
+    input wire [                 3:0] bk_read_q,
+    input wire [                 3:0] bk_give0,
+    input wire [(4*BF_WORD_AW)-1:0]  bk_word_q,
+    input wire [            (4*36)-1:0] bk_bits_q,
+    input wire                       bk_read,
+    input wire                       bk_rd_b_q,
+    input wire [  BF_WORD_AW-1:0]    ram_addr,
+    input wire [              64:0] ram_rdata,
+    input wire                       ram_en,
+    input wire                       ram_we,
+    input wire                       ans_valid_q,
+    input wire                       ans_pos_q
 );
 
   default clocking cb @(posedge clk);
@@ -337,11 +335,11 @@ module jl_bf_bank_chk #(
   else $error("bank port 1 used without port 0");
 
   a_room :
-  assert property ($countones(bk_valid_q) + $countones(in_valid) <= 8)
+  assert property ($countones(bk_valid_q) + $countones(in_valid) <= 4)
   else $error("bank queue overrun");
 
   a_read_valid :
-  assert property ((bk_read_q & ~bk_valid_q) == 8'd0)
+  assert property ((bk_read_q & ~bk_valid_q) == 4'd0)
   else $error("read state on a free entry");
 
   a_read_is_ram_read :
@@ -357,20 +355,17 @@ module jl_bf_bank_chk #(
   end
   wire [64:0] test_data = bk_rd_b_q ? ram_rdata : grp_data;
 
-  // expected answers and word check, from the entries and the model's data
-  logic exp_pos0;
-  logic exp_pos1;
+  // expected answer and word check, from the entries and the model's data
+  logic exp_pos;
   logic word_ok;
   always_comb begin
-    exp_pos0 = 1'b0;
-    exp_pos1 = 1'b0;
-    word_ok  = 1'b1;
-    for (int i = 0; i < 8; i++) begin
-      if (bk_give0[i] || bk_give1[i]) begin
+    exp_pos = 1'b0;
+    word_ok = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      if (bk_give0[i]) begin
         automatic logic all_set = 1'b1;
         for (int k = 0; k < 6; k++) if (!test_data[bk_bits_q[i*36+k*6+:6]]) all_set = 1'b0;
-        if (bk_give0[i]) exp_pos0 = (^test_data) || all_set;
-        if (bk_give1[i]) exp_pos1 = (^test_data) || all_set;
+        exp_pos = (^test_data) || all_set;
         if (bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] != grp_word) word_ok = 1'b0;
       end
     end
@@ -380,28 +375,24 @@ module jl_bf_bank_chk #(
   assert property (word_ok)
   else $error("a read answered a query for another word");
 
-  a_answer_value0 :
-  assert property (bk_give0 != 8'd0 |=> ans_valid_q[0] && ans_pos_q[0] == $past(exp_pos0))
-  else $error("answer 0 differs from the bits of its word");
-
-  a_answer_value1 :
-  assert property (bk_give1 != 8'd0 |=> ans_valid_q[1] && ans_pos_q[1] == $past(exp_pos1))
-  else $error("answer 1 differs from the bits of its word");
+  a_answer_value :
+  assert property (bk_give0 != 4'd0 |=> ans_valid_q && ans_pos_q == $past(exp_pos))
+  else $error("answer differs from the bits of its word");
 
   a_parity_positive :
-  assert property ((bk_give0 != 8'd0) && ^test_data |=> ans_pos_q[0])
+  assert property ((bk_give0 != 4'd0) && ^test_data |=> ans_pos_q)
   else $error("bad parity answered negative");
 
   a_give_read :
-  assert property (((bk_give0 | bk_give1) & ~bk_read_q) == 8'd0)
+  assert property ((bk_give0 & ~bk_read_q) == 4'd0)
   else $error("answer for an entry that was not read");
 
-  // a read query is answered within four cycles, two a cycle
+  // a read query is answered within four cycles, one a cycle
   genvar gi;
   generate
-    for (gi = 0; gi < 8; gi++) begin : g_entry
+    for (gi = 0; gi < 4; gi++) begin : g_entry
       a_answer_rate :
-      assert property (bk_read_q[gi] |-> ##[0:3] (bk_give0[gi] || bk_give1[gi]))
+      assert property (bk_read_q[gi] |-> ##[0:3] bk_give0[gi])
       else $error("read query %0d not answered in four cycles", gi);
     end
   endgenerate
@@ -467,11 +458,9 @@ bind jl_bf_bank jl_bf_bank_chk #(
     .clk        (clk),
     .rst_n      (rst_n),
     .in_valid   (in_valid),
-    .in_word    (in_word),
     .bk_valid_q (bk_valid_q),
     .bk_read_q  (bk_read_q),
     .bk_give0   (bk_give0),
-    .bk_give1   (bk_give1),
     .bk_word_q  (bk_word_q),
     .bk_bits_q  (bk_bits_q),
     .bk_read    (bk_read),
