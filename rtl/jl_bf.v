@@ -465,6 +465,7 @@ module jl_bf #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      RA_AW:0] bf_ra_occupancy;
   wire [(1<<RA_AW)*NPASS-1:0] bf_ra_pending;
+  wire                        bf_ra_pair;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jl_bf_reasm #(
@@ -506,19 +507,30 @@ module jl_bf #(
       .credit_ret_q       (bf_rel_credit),
       .stat_positives_q   (bf_stat_positives),
       .occupancy          (bf_ra_occupancy),
+      .pair               (bf_ra_pair),
       .pending            (bf_ra_pending)
   );
 
   assign bf_stat_bypass = bf_rob_valid;
 
-  // buffer and probe-work credits
+  // Buffer and probe-work credits. Two releases and an arrival can return
+  // more than the port carries in one cycle, so the excess waits a cycle.
+  reg  [7:0] bf_credit_owed_q;
+  wire [8:0] bf_credit_sum;
+  wire       bf_credit_over;
+
+  assign bf_credit_sum = {2'b00, bf_pack_credit} + {2'b00, bf_rel_credit} + {1'b0, bf_credit_owed_q};
+  assign bf_credit_over = (bf_credit_sum > 9'd127);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bf_req_buf_free    <= 1'b0;
       bf_req_pcredit_ret <= 7'd0;
+      bf_credit_owed_q   <= 8'd0;
     end else begin
       bf_req_buf_free    <= bf_take;
-      bf_req_pcredit_ret <= bf_pack_credit + bf_rel_credit;
+      bf_req_pcredit_ret <= bf_credit_over ? 7'd127 : bf_credit_sum[6:0];
+      bf_credit_owed_q   <= bf_credit_over ? bf_credit_sum[7:0] - 8'd127 : 8'd0;
     end
   end
 

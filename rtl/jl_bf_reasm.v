@@ -5,6 +5,9 @@
 // counting the answers of this cycle: to the probe unit if a length is
 // positive, else straight to the reorder buffer with the index answer. A
 // follower takes the positive lengths of the lookup released before it.
+// When the oldest lookup goes to the probe unit and the next one is complete
+// with no positive length, the next one goes to the reorder buffer in the
+// same cycle, which lets a backlog drain.
 module jl_bf_reasm #(
     parameter RA_AW = 4
 ) (
@@ -48,6 +51,7 @@ module jl_bf_reasm #(
     output reg  [        6:0] credit_ret_q,
     output reg  [        6:0] stat_positives_q,
     output wire [    RA_AW:0] occupancy,
+    output wire               pair,
     output wire [(1<<RA_AW)*8-1:0] pending
 );
 
@@ -78,7 +82,8 @@ module jl_bf_reasm #(
   localparam CX_UNC = 98;
   localparam CX_FOLLOW = 99;
   localparam CX_SPAN = 100;
-  localparam CX_W = 103;
+  localparam CX_TOTAL = 103;
+  localparam CX_W = 109;
 
   integer                       a;
   integer                       e;
@@ -134,6 +139,9 @@ module jl_bf_reasm #(
   reg     [       JL_NLONG-1:0] ra_rel_pos_q;
   reg     [       JL_NLONG-1:0] ra_rel_mask_q;
   reg                           ra_cnt_valid_q;
+  reg     [                5:0] ra_pair_total_q;
+  reg     [                5:0] ra_pair_cnt_q;
+  wire    [           CX_W-1:0] ra_rob_ctx;
   reg     [    NGROUP*GC_W-1:0] ra_pos_grp_q;
   reg     [    NGROUP*GC_W-1:0] ra_mask_grp_q;
   reg     [    NGROUP*GC_W-1:0] ra_pos_grp;
@@ -162,6 +170,7 @@ module jl_bf_reasm #(
       ra_group_done;
 
   assign ra_alloc_ctx = {
+    alloc_total,
     alloc_span,
     alloc_follow,
     alloc_uncorrectable,
@@ -255,6 +264,23 @@ module jl_bf_reasm #(
   assign ra_head_pos = ra_head_ctx[CX_FOLLOW] ? ra_last_pos_q : ra_rank_pos;
   assign ra_to_prb = (ra_head_pos != {JL_NLONG{1'b0}});
 
+  // the lookup after the head: one entry, not a follower, answered, no positive slot
+  wire [RA_AW-1:0] ra_next;
+  wire [ CX_W-1:0] ra_next_ctx;
+  wire             ra_next_ok;
+  wire             ra_pair;
+  wire [      2:0] ra_step;
+
+  assign ra_next = ra_head + {{(RA_AW - 3) {1'b0}}, ra_span};
+  assign ra_next_ctx = ra_ctx_q[ra_next];
+  assign ra_next_ok = (occupancy > {{(RA_AW - 2) {1'b0}}, ra_span}) &&
+      (ra_next_ctx[CX_SPAN+:3] == 3'd1) && !ra_next_ctx[CX_FOLLOW] &&
+      ((ra_pend_q[ra_next*NSLOT+:NSLOT] & ~ra_hit[ra_next*NSLOT+:NSLOT]) == {NSLOT{1'b0}}) &&
+      ((ra_spos_q[ra_next*NSLOT+:NSLOT] | ra_set[ra_next*NSLOT+:NSLOT]) == {NSLOT{1'b0}});
+  assign ra_pair = ra_release && ra_to_prb && ra_next_ok;
+  assign ra_step = ra_span + {2'b00, ra_pair};
+  assign pair = ra_pair;
+
   // ring
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,8 +296,8 @@ module jl_bf_reasm #(
         ra_tail_q <= ra_tail_q + {{(RA_AW - 2) {1'b0}}, alloc_span};
       end
       if (ra_release) begin
-        ra_head_q     <= ra_head_q + {{(RA_AW - 2) {1'b0}}, ra_span};
-        ra_last_pos_q <= ra_head_pos;
+        ra_head_q     <= ra_head_q + {{(RA_AW - 2) {1'b0}}, ra_step};
+        ra_last_pos_q <= ra_pair ? {JL_NLONG{1'b0}} : ra_head_pos;
       end
     end
   end
@@ -291,7 +317,7 @@ module jl_bf_reasm #(
       ra_rel_valid_q <= 1'b0;
     end else begin
       prb_valid_q    <= ra_release && ra_to_prb;
-      rob_valid_q    <= ra_release && !ra_to_prb;
+      rob_valid_q    <= (ra_release && !ra_to_prb) || ra_pair;
       ra_rel_valid_q <= ra_release;
     end
   end
@@ -304,15 +330,15 @@ module jl_bf_reasm #(
     prb_short_valid_q <= ra_head_ctx[CX_SV];
     prb_short_len_q   <= ra_head_ctx[CX_SLEN+:5];
     prb_short_nh_q    <= ra_head_ctx[CX_SNH+:20];
-    rob_slot_q        <= ra_head_ctx[CX_SLOT+:7];
-    if (ra_head_ctx[CX_UNC]) begin
+    rob_slot_q        <= ra_rob_ctx[CX_SLOT+:7];
+    if (ra_rob_ctx[CX_UNC]) begin
       rob_kind_q <= JL_KIND_ERROR;
       rob_nh_q   <= {JL_NH_W{1'b0}};
       rob_len_q  <= {JL_LEN_W{1'b0}};
-    end else if (ra_head_ctx[CX_SV]) begin
+    end else if (ra_rob_ctx[CX_SV]) begin
       rob_kind_q <= JL_KIND_MATCH;
-      rob_nh_q   <= ra_head_ctx[CX_SNH+:20];
-      rob_len_q  <= {2'b00, ra_head_ctx[CX_SLEN+:5]};
+      rob_nh_q   <= ra_rob_ctx[CX_SNH+:20];
+      rob_len_q  <= {2'b00, ra_rob_ctx[CX_SLEN+:5]};
     end else begin
       rob_kind_q <= JL_KIND_DEFAULT;
       rob_nh_q   <= {JL_NH_W{1'b0}};
@@ -320,7 +346,10 @@ module jl_bf_reasm #(
     end
     ra_rel_pos_q  <= ra_head_pos;
     ra_rel_mask_q <= ra_head_mask;
+    ra_pair_total_q <= ra_pair ? ra_next_ctx[CX_TOTAL+:6] : 6'd0;
   end
+
+  assign ra_rob_ctx = ra_pair ? ra_next_ctx : ra_head_ctx;
 
   // release credits: queried count less positive count, over two stages
   always @* begin
@@ -351,10 +380,11 @@ module jl_bf_reasm #(
       stat_positives_q <= 7'd0;
     end else begin
       ra_cnt_valid_q <= ra_rel_valid_q;
+      ra_pair_cnt_q  <= ra_rel_valid_q ? ra_pair_total_q : 6'd0;
       ra_pos_grp_q   <= ra_pos_grp;
       ra_mask_grp_q  <= ra_mask_grp;
       if (ra_cnt_valid_q) begin
-        credit_ret_q     <= ra_mask_count - ra_pos_count;
+        credit_ret_q     <= ra_mask_count - ra_pos_count + {1'b0, ra_pair_cnt_q};
         stat_positives_q <= ra_pos_count;
       end else begin
         credit_ret_q     <= 7'd0;

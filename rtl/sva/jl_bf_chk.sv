@@ -188,24 +188,24 @@ module jl_bf_chk #(
   logic [6:0] order_q[$];
   logic [6:0] expect_slot;
   logic order_empty;
+  // When both ports are valid the probe result is the older of the two.
+  logic [6:0] expect_next;
+  logic order_two;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_q.delete();
     end else begin
-      if (bf_prb_valid || bf_rob_valid) begin
-        if (order_q.size() != 0) void'(order_q.pop_front());
-      end
+      if (bf_prb_valid && order_q.size() != 0) void'(order_q.pop_front());
+      if (bf_rob_valid && order_q.size() != 0) void'(order_q.pop_front());
       if (req_bf_valid) order_q.push_back(req_bf_slot);
     end
   end
   always_comb begin
     order_empty = (order_q.size() == 0);
     expect_slot = order_empty ? 7'd0 : order_q[0];
+    order_two   = (order_q.size() >= 2);
+    expect_next = order_two ? order_q[1] : 7'd0;
   end
-
-  a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bf_prb_valid && bf_rob_valid))
-  else $error("probe and bypass results in one cycle");
 
   a_order_prb :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,8 +214,13 @@ module jl_bf_chk #(
 
   a_order_rob :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bf_rob_valid |-> !order_empty && bf_rob_slot == expect_slot)
+      bf_rob_valid && !bf_prb_valid |-> !order_empty && bf_rob_slot == expect_slot)
   else $error("bypass result for slot %0d out of order", bf_rob_slot);
+
+  a_order_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_rob_valid && bf_prb_valid |-> order_two && bf_rob_slot == expect_next)
+  else $error("bypass result for slot %0d paired out of order", bf_rob_slot);
 
   a_pos_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) bf_prb_valid |-> bf_prb_pos != 48'd0)

@@ -352,6 +352,7 @@ module tb;
   longint stat_bypass_sum;
   longint bypass_count;
   longint either_count;
+  longint paired_count;
   longint latency_min = 1000;
   longint expect_query_sum;
   int errors;
@@ -474,49 +475,50 @@ module tb;
       issued_sum += $countones(dut.bf_stg_valid);
       stat_pos_sum += bf_stat_positives;
       stat_bypass_sum += bf_stat_bypass;
-      if (bf_prb_valid && bf_rob_valid) begin
-        $error("both result ports valid in one cycle");
-        errors++;
-      end
-      if (bf_prb_valid || bf_rob_valid) begin
-        automatic expect_t e;
-        automatic logic [1:0] kind;
-        last_progress = cycle;
-        released++;
-        if (sb.size() == 0) begin
-          $error("result with no lookup outstanding");
-          errors++;
-        end else begin
-          e = sb.pop_front();
-          e.arrive = arrive_q.pop_front();
-          if (e.has_query && cycle - e.arrive < latency_min) latency_min = cycle - e.arrive;
-          if (e.follow && (bf_prb_valid ? bf_prb_pos : '0) !== last_released_pos) begin
-            $error("slot %0d: follower pos %h, leader released %h", e.lk.slot,
-                   bf_prb_valid ? bf_prb_pos : '0, last_released_pos);
+      if (bf_prb_valid && bf_rob_valid) paired_count++;
+      // the probe result is the older one when both ports carry a result
+      for (int port = 0; port < 2; port++) begin
+        automatic bit to_prb = (port == 0);
+        if (to_prb ? bf_prb_valid : bf_rob_valid) begin
+          automatic expect_t e;
+          automatic logic [1:0] kind;
+          last_progress = cycle;
+          released++;
+          if (sb.size() == 0) begin
+            $error("result with no lookup outstanding");
             errors++;
-          end
-          last_released_pos = bf_prb_valid ? bf_prb_pos : '0;
-          if (bf_prb_valid) begin
-            pos_sum += $countones(bf_prb_pos);
-            if (e.amb != '0) either_count++;
-            if (((bf_prb_pos ^ e.pos) & ~e.amb) != '0 || bf_prb_slot !== e.lk.slot ||
-                bf_prb_family !== e.lk.family || bf_prb_prefix !== e.lk.prefix ||
-                bf_prb_short_valid !== e.lk.short_valid || bf_prb_short_len !== e.lk.short_len ||
-                bf_prb_short_nh !== e.lk.short_nh) begin
-              $error("slot %0d: probe result pos %h, expected %s pos %h", e.lk.slot, bf_prb_pos,
-                     e.to_prb ? "probe" : "bypass", e.pos);
+          end else begin
+            e = sb.pop_front();
+            e.arrive = arrive_q.pop_front();
+            if (e.has_query && cycle - e.arrive < latency_min) latency_min = cycle - e.arrive;
+            if (e.follow && (to_prb ? bf_prb_pos : '0) !== last_released_pos) begin
+              $error("slot %0d: follower pos %h, leader released %h", e.lk.slot,
+                     to_prb ? bf_prb_pos : '0, last_released_pos);
               errors++;
             end
-          end else begin
-            bypass_count++;
-            if (e.amb != '0) either_count++;
-            kind = e.lk.unc ? KIND_ERROR : e.lk.short_valid ? KIND_MATCH : KIND_DEFAULT;
-            if ((e.pos & ~e.amb) != '0 || bf_rob_slot !== e.lk.slot || bf_rob_kind !== kind ||
-                (kind == KIND_MATCH && (bf_rob_nh !== e.lk.short_nh ||
-                                        bf_rob_len !== {2'b00, e.lk.short_len}))) begin
-              $error("slot %0d: bypass kind %0d, expected %s kind %0d pos %h", e.lk.slot,
-                     bf_rob_kind, e.to_prb ? "probe" : "bypass", kind, e.pos);
-              errors++;
+            last_released_pos = to_prb ? bf_prb_pos : '0;
+            if (to_prb) begin
+              pos_sum += $countones(bf_prb_pos);
+              if (e.amb != '0) either_count++;
+              if (((bf_prb_pos ^ e.pos) & ~e.amb) != '0 || bf_prb_slot !== e.lk.slot ||
+                  bf_prb_family !== e.lk.family || bf_prb_prefix !== e.lk.prefix ||
+                  bf_prb_short_valid !== e.lk.short_valid || bf_prb_short_len !== e.lk.short_len ||
+                  bf_prb_short_nh !== e.lk.short_nh) begin
+                $error("slot %0d: probe result pos %h, expected %s pos %h", e.lk.slot, bf_prb_pos,
+                       e.to_prb ? "probe" : "bypass", e.pos);
+                errors++;
+              end
+            end else begin
+              bypass_count++;
+              if (e.amb != '0) either_count++;
+              kind = e.lk.unc ? KIND_ERROR : e.lk.short_valid ? KIND_MATCH : KIND_DEFAULT;
+              if ((e.pos & ~e.amb) != '0 || bf_rob_slot !== e.lk.slot || bf_rob_kind !== kind ||
+                  (kind == KIND_MATCH && (bf_rob_nh !== e.lk.short_nh ||
+                                          bf_rob_len !== {2'b00, e.lk.short_len}))) begin
+                $error("slot %0d: bypass kind %0d, expected %s kind %0d pos %h", e.lk.slot,
+                       bf_rob_kind, e.to_prb ? "probe" : "bypass", kind, e.pos);
+                errors++;
+              end
             end
           end
         end
@@ -1041,7 +1043,8 @@ module tb;
     $display("lookups that read a word while it was rewritten: %0d", either_count);
     $display("shortest latency of a lookup with queries, filter input to result: %0d cycles",
              latency_min);
-    $display("replayed passes %0d", replay_count);
+    $display("replayed passes %0d, cycles with a probe and a bypass result %0d", replay_count,
+             paired_count);
     $display("followers %0d; identical streams in one bank, lookups per cycle: 2 lengths %0.4f, 3 lengths %0.4f, 4 lengths %0.4f",
              follower_count, rate_same[2], rate_same[3], rate_same[4]);
     $display("parity checks of several banks in one cycle: %0d, counted drops %0d", multi_bank_checks,
