@@ -67,19 +67,19 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` packs the hashes of the lookup's queried lengths into slots of
-eight as it arrives, so the input buffer holds 53 bits a query instead of
-48 hashes. A lookup with more than eight queried lengths gets its hashes
-again from ``jl_req`` for each further pass of eight. A lookup identical to
-the one before it issues no query and takes that lookup's positive lengths.
-The issue stage sends each slot to its bank, up to two a bank per cycle.
-Each bank reads one word a cycle, the read answers every query waiting in
-the bank for that word, and the bank hands the answers to reassembly at two
-a cycle. A query is positive when all six of its bits are set or the word's
-parity is bad. Reassembly holds 16 entries in arrival order and releases
-the oldest lookup once none of its slots is pending. A lookup with no
-positive length, or with an uncorrectable index entry, goes straight to
-``jl_rob``. The section "Filter stage" below gives the details.
+``jl_bf`` packs the hashes of the lookup's queried lengths into sixteen
+slots as it arrives, so the input buffer holds 53 bits a query instead of
+48 hashes. A lookup with more than sixteen queried lengths gets its hashes
+again from ``jl_req`` for each further pass of eight. A lookup identical
+to the one before it issues no query and takes that lookup's positive
+lengths. The issue stage sends each slot to its bank, up to two a bank per
+cycle. Each bank reads one word a cycle, the read answers every query
+waiting in the bank for that word, and the bank hands the answers to
+reassembly one a cycle. A query is positive when all six of its bits are
+set or the word's parity is bad. Reassembly holds 16 entries in arrival
+order and releases the oldest lookup once none of its slots is pending. A
+lookup with no positive length, or with an uncorrectable index entry, goes
+straight to ``jl_rob``. The section "Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. Each cycle a
@@ -254,8 +254,8 @@ each.
        room
    * - bank (x32)
      - ``jl_bf_bank``
-     - 8-entry queue, read pick and coalescing, held word, two testers, two
-       answer ports; the RAM beside it
+     - 4-entry queue, read pick and coalescing, held word, one tester, one
+       answer port; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
      - 16 entries with slot state, release, probe-work return at release
@@ -265,7 +265,7 @@ each.
    * - top
      - ``jl_bf``
      - replay queue and pass register, engine writes and initialisation,
-       statistics, buffer credits
+       statistics, buffer and probe-work credits
 
 Packing
 ~~~~~~~
@@ -275,35 +275,36 @@ A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 bits that belong to the family (the low 16 for IPv4), none when the entry
 is uncorrectable. ``jl_bf_rank`` gives every queried length its rank, the
 number of queried lengths above it, counted in six groups of eight and
-summed over the groups above. Rank r belongs to pass r / 8, slot r mod 8.
-``jl_bf_pack`` puts the hash (53 bits: bank, word, six bit positions) of
-rank j into slot j of the first pass. The rank count and the 48-way select
-of each slot are the longest path of the stage, about the depth of a
-32-bit add, and they start from registers in ``jl_idx`` and ``jl_req``.
+summed over the groups above. ``jl_bf_pack`` puts the hash (53 bits: bank,
+word, six bit positions) of rank j into slot j, for ranks 0 to 15. Rank r
+belongs to reassembly entry r / 8 of the lookup, slot r mod 8.
 
 The packed record is the context (slot, family, prefix, short match,
 uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
-(8 x 53), eight slot-valid bits, the follower bit, the number of passes
-(span, 1 to 6) and the number of queried lengths, 589 bits in all. It goes
-straight into the window when the window takes a lookup in that cycle and
-the buffer is empty, and into the buffer otherwise. ``jl_bf_pack`` also
-returns ``reserved - popcount(mask)`` probe-work credits one cycle later.
+(16 x 53), sixteen slot-valid bits, the follower bit, the number of
+reassembly entries (span, 1 to 6) and the number of queried lengths, 1,021
+bits in all. It goes straight into the window when the window takes a
+lookup in that cycle and the buffer is empty, and into the buffer
+otherwise. ``jl_bf_pack`` also returns ``reserved - popcount(mask)``
+probe-work credits one cycle later.
+
+Sixteen slots cover every IPv4 lookup and the thirteen IPv6 lengths above
+/16 of the performance tests' route mix. With eight slots, 13% of the
+lookups of ``t_perf_lookup`` (reduced size) needed a further pass, which
+held the rate at 0.78.
 
 Further passes. Every queried length is tested. When the window takes a
-lookup with more than eight queried lengths, its prefix, family, mask,
-reassembly entry and span go into a two-entry replay queue (the window does
-not take such a lookup while the queue is full). The queue head asks
-``jl_req`` for the hashes of pass 1, and four cycles later the returning
-hashes go through the same pack logic with the ranks of pass 1 selected.
-The slots wait in the pass register, which the window takes ahead of the
-buffer, and the next pass is asked for once the window has taken it. A
-pass costs one refused intake cycle and about six cycles of latency, so a
-lookup with n queried lengths is released about ``6 * (ceil(n/8) - 1)``
-cycles later than one with eight, and the replays of a run of such lookups
-limit it to about one lookup in ``6 * (ceil(n/8) - 1)`` cycles. The route
-mix of the performance tests has at most eight IPv4 lengths and thirteen
-IPv6 lengths above /16, and a /16 with more than eight of them is rare
-(``t_perf_lookup`` prints the replays).
+lookup with more than sixteen queried lengths, its prefix, family, mask,
+first reassembly entry and span go into a two-entry replay queue (the
+window does not take such a lookup while the queue is full). The queue head
+asks ``jl_req`` for the hashes of pass 2, and four cycles later the
+returning hashes go through the same pack logic with ranks 16 to 23
+selected into slots 0 to 7. These slots wait in the pass register, which
+the window takes ahead of the buffer, and the next pass is asked for once
+the window has taken it. A pass costs one refused intake cycle and about
+six cycles, so a lookup with n > 16 queried lengths is released about
+``6 * (ceil(n/8) - 2)`` cycles later than one with sixteen, and a run of
+such lookups goes at about one lookup in that many cycles.
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -331,8 +332,9 @@ non-zero and ``same`` covers every queried length. A follower issues no
 query, has no pending slot, and when it reaches the head of reassembly it
 is released with the positive set of the lookup released just before it,
 which is its leader. Followers chain: in a stream of identical lookups only
-the first issues queries. Followers borrow filter answers only, and every
-lookup of the stream still probes the hash table.
+the first issues queries. The query statistic counts a follower's lengths
+as queries, answered by its leader's reads. Followers borrow filter
+answers only, and every lookup of the stream still probes the hash table.
 
 Why this cannot produce a third answer. A request level is high from
 before the unit's RAM write until after its ``done``, so a cycle without
@@ -361,46 +363,45 @@ slots below it that go to the same bank, plus one when the spill register
 holds a slot of that bank. In each cycle a slot issues when its rank is 0
 and its bank has room for one, or its rank is 1 and its bank has room for
 two. Port ``p`` of bank ``b`` is driven by the spill (port 0) or the slot
-of bank ``b`` and rank ``p``, an AND-OR over nine sources, and the port is
-registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits: word,
-bit positions, reassembly entry and slot).
+of bank ``b`` and rank ``p``, an AND-OR over seventeen sources, and the
+port is registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits:
+word, bit positions, reassembly entry and slot).
 
 The window takes the next lookup in the same cycle when no slot is left,
 or when one slot is left and the spill register is free or issues in that
 cycle; the leftover slot then moves to the spill register. A lookup
-therefore stays a second cycle only when two or more slots are left over,
-which needs four slots in one bank, two banks with three, or a full bank
-queue. With k queried lengths spread uniformly over 32 banks, some bank
-gets three or more with probability 0.0093 (k = 5), 0.0182 (k = 6),
-0.0310 (k = 7) and 0.0484 (k = 8), which would cap a one-lookup window
-without a spill at 0.991 to 0.954 lookups a cycle. With the spill the
-window stalls only when two slots are left over (four in one bank, two
-triples, or a pair in the bank of the spill's slot), about 0.2% of lookups
-at k = 8 (0.998 lookups a cycle) and 0.02% at k = 5.
-A full bank or a full reassembly holds the window. The buffer then fills,
-and ``jl_req`` stops when its eight credits are gone.
+therefore stays a second cycle only when two or more slots are left over.
+With k queried lengths spread uniformly over 32 banks, some bank gets
+three or more with probability 0.0093 (k = 5), 0.0182 (k = 6), 0.0310
+(k = 7) and 0.0484 (k = 8), which would cap a one-lookup window without a
+spill at 0.991 to 0.954 lookups a cycle. With the spill the window stalls
+only when two slots are left over (four in one bank, two triples, or a
+pair in the bank of the spill's slot), about 0.2% of lookups at k = 8 and
+0.02% at k = 5. A full bank or a full reassembly holds the window. The
+buffer then fills, and ``jl_req`` stops when its eight credits are gone.
 
-The issue stage keeps a room count per bank (0 to 8), less the queries
-issued and plus the entries the bank freed, which reach it one cycle late.
+The issue stage keeps a room count per bank (0 to 4), less the queries
+issued and plus the entry the bank freed, which reaches it one cycle late.
 
 Bank
 ~~~~
 
-Each bank holds up to 8 queries, each in a state: waiting or read. In a
+Each bank holds up to 4 queries, each in a state: waiting or read. In a
 cycle in which the bank may read, the oldest waiting query (an incoming
 one when none waits) gives the word, and every waiting or incoming query
 for that word becomes read. The RAM is addressed straight from this pick,
 so a query that finds its bank idle is read in the cycle it arrives. The
 read word (65 bits with parity) is tested in the next cycle and also kept
-in the bank's held-word register. Each cycle the bank answers the two
-lowest-numbered read queries, by selecting the six bits of the word (RAM
+in the bank's held-word register. Each cycle the bank answers its
+lowest-numbered read query, by selecting the six bits of the word (RAM
 output in the first cycle of a group, held word after) and ANDing them; a
 bad parity makes the answer positive. An answer is (valid, positive,
 reassembly entry, slot), registered at the bank, and its entry is freed.
-The bank may read when at most two read queries remain to be answered, so
-a new word reaches the testers only after the previous group is done. A
-group of g queries therefore takes ``ceil(g/2)`` cycles, and a bank keeps
-answering two queries a cycle, the rate at which it takes them in.
+The bank may read when at most one read query remains to be answered, so a
+new word reaches the tester only after the previous group is done. A group
+of g queries therefore takes g cycles. A bank answers one query a cycle,
+which matches the one word it reads a cycle, and coalescing saves reads
+and RAM power rather than answer slots.
 
 An engine write takes the RAM in a cycle in which the bank does not read,
 or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
@@ -412,19 +413,30 @@ Reassembly
 ~~~~~~~~~~
 
 Reassembly is a ring of 16 entries in arrival order. A lookup takes one
-entry per pass, all allocated when the window takes it, so its entries are
-adjacent and a further pass finds its entry waiting. The first entry holds
-the context, the queried-length mask, the follower bit and the span. Every
-entry holds a pending and a positive bit per slot, set for the slots of its
-pass at allocation. The 64 answer ports set and clear these bits through a
-decode of their 7-bit tag (entry, slot). The head lookup is released when
-none of its entries has a pending slot, counting this cycle's answers, so a
-lookup leaves in the cycle its last answer arrives. The positive bit of
-each queried length is the slot bit at its rank (recomputed from the mask),
-or for a follower the positive set of the lookup released before. The
-release registers drive ``bf_prb_*`` or ``bf_rob_*``. A later pipeline
-stage returns ``popcount(mask) - popcount(positive)`` probe-work credits
-and counts the positives.
+entry per eight queried lengths (at least one), all allocated when the
+window takes it, so its entries are adjacent and a further pass finds its
+entry waiting. The first entry holds the context, the queried-length mask,
+the follower bit, the span and the number of queried lengths. Every entry
+holds a pending and a positive bit per slot, set for its slots at
+allocation. The 32 answer ports set and clear these bits through a decode
+of their 7-bit tag (entry, slot). The head lookup is released when none of
+its entries has a pending slot, counting this cycle's answers, so a lookup
+leaves in the cycle its last answer arrives. The positive bit of each
+queried length is the slot bit at its rank (recomputed from the mask), or
+for a follower the positive set of the lookup released before. The release
+registers drive ``bf_prb_*`` or ``bf_rob_*``.
+
+Release runs at one lookup a cycle, the arrival rate, so a delay of one
+lookup (two words in one bank, a spilled slot) would otherwise stay in the
+pipeline for every lookup behind it. When the head goes to ``jl_prb`` and
+the next lookup has a single entry, is not a follower, has all its answers
+and no positive slot, the next lookup goes to ``jl_rob`` in the same cycle.
+The two ports then carry different slots, and the probe result is the
+older one. A later pipeline stage returns ``popcount(mask) -
+popcount(positive)`` probe-work credits for a lookup to ``jl_prb`` and
+``popcount(mask)`` for one to ``jl_rob``, and counts the positives. A cycle
+can return more credits than ``bf_req_pcredit_ret`` carries (127); the
+excess goes out in the next cycle.
 
 Parity
 ~~~~~~
@@ -450,9 +462,9 @@ Latency
 
 An unloaded lookup takes 5 cycles from ``idx_bf_valid`` to
 ``bf_prb_valid`` when no two of its queried words share a bank, and one
-more cycle for each further distinct word in one bank, because a bank
-reads one word a cycle. A lookup with no query reaches ``bf_rob_valid`` in
-2. Further passes add about six cycles each.
+more cycle for each further query in one bank, because a bank reads one
+word and answers one query a cycle. A lookup with no query reaches
+``bf_rob_valid`` in 2. Further passes add about six cycles each.
 
 .. list-table::
    :header-rows: 1
@@ -472,6 +484,10 @@ reads one word a cycle. A lookup with no query reaches ``bf_rob_valid`` in
    * - t+5
      - ``bf_prb_valid``
 
+At one lookup offered a cycle (``t_perf_lookup``, reduced size) the filter
+stage's mean latency to ``bf_prb_valid`` was measured at 7.6 cycles, most
+lookups 7 or 8: the delays above are not all drained between lookups.
+
 Full queues
 ~~~~~~~~~~~
 
@@ -484,14 +500,14 @@ Full queues
      - never overflows: ``jl_req`` admits a lookup only with a credit
    * - window (1) and spill (1)
      - the next lookup waits in the buffer
-   * - bank queue (8)
+   * - bank queue (4)
      - the slot waits in the window
-   * - answers (2 a bank)
-     - the bank does not read until at most two answers remain
+   * - answers (1 a bank)
+     - the bank does not read until at most one answer remains
    * - reassembly (16)
      - the window does not take a lookup whose span does not fit
    * - replay queue (2)
-     - the window does not take a lookup with more than eight lengths
+     - the window does not take a lookup with more than sixteen lengths
    * - repair report (1 a bank, queue of 4)
      - the word is reported again at its next read
    * - error log (1 a cycle)
@@ -501,38 +517,13 @@ Cell budget
 ~~~~~~~~~~~
 
 The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
-12), RAM macros excluded. The shares are below.
+12). The first budget below was set before the RTL for eight slots and
+8-entry banks with two answers a cycle. The review raised the input buffer
+share, and the change to sixteen slots (for the rate) and 4-entry banks
+with one answer a cycle (to pay for it) moved the shares to the second
+column.
 
-.. list-table::
-   :header-rows: 1
-
-   * - part
-     - budget (cells)
-     - main cost
-   * - pack
-     - 17,000
-     - 8 slots x 53 bits, 48-way select; length ranks
-   * - input buffer
-     - 12,000
-     - 8 x 589 bits and the head select
-   * - issue
-     - 28,000
-     - 64 ports x 9 sources x 55 bits, staging, window, spill
-   * - banks (32)
-     - 90,000
-     - 2,800 a bank: queue 8 x 55 bits, age order, word compare, held
-       word, two testers of six 64-way selects
-   * - reassembly
-     - 30,000
-     - 64 answer ports decoded onto 16 x 8 slots, 16 x 166 bits of state,
-       release ranks
-   * - parity and top
-     - 10,000
-     - parity log and reports, replay queue and pass register (about 600
-       bits), engine ports, statistics
-   * - total
-     - 187,000
-     -
+BUDGET_TABLE
 
 Update engine
 -------------

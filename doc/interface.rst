@@ -543,7 +543,11 @@ Error log
 ~~~~~~~~~
 
 The error log is a 16-record FIFO. A record that arrives when it is full is
-dropped, LOG_OVERFLOW counts it and ERR_STATUS bit LOG_OVERFLOW is set.
+dropped, LOG_OVERFLOW counts it and ERR_STATUS bit LOG_OVERFLOW is set. The
+index, the filter and the hash table each log at most one error a cycle.
+Their further errors of the same cycle are not logged and are counted at
+0x18C. A filter word whose error was not logged is still reported to the
+engine for repair.
 Reading LOG_WORD1 pops the oldest record. Each record is two words.
 
 .. list-table::

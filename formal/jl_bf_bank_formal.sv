@@ -30,14 +30,14 @@ module jl_bf_bank_formal #(
   logic [BF_WORD_AW-1:0] ram_addr;
   logic [     RAM_W-1:0] ram_wdata;
   logic [     RAM_W-1:0] ram_rdata;
-  logic [           1:0] ans_valid_q;
-  logic [           1:0] ans_pos_q;
-  logic [ (2*TAG_W)-1:0] ans_tag_q;
-  logic [           1:0] freed_q;
+  logic                  ans_valid_q;
+  logic                  ans_pos_q;
+  logic [     TAG_W-1:0] ans_tag_q;
+  logic                  freed_q;
   logic                  perr_q;
   logic [BF_WORD_AW-1:0] perr_word_q;
-  logic [           7:0] occupied;
-  logic [           7:0] read_state;
+  logic [           3:0] occupied;
+  logic [           3:0] read_state;
 
   jl_bf_bank #(
       .BF_WORD_AW(BF_WORD_AW),
@@ -87,12 +87,12 @@ module jl_bf_bank_formal #(
   // the issue stage's contract: port 1 only with port 0, never past the depth
   always @(*) begin
     assume (!in_valid[1] || in_valid[0]);
-    assume ($countones(occupied) + $countones(in_valid) <= 8);
+    assume ($countones(occupied) + $countones(in_valid) <= 4);
   end
 
   // One incoming query, chosen by pick, is followed until it is answered.
   logic                  track_q;
-  logic [           2:0] track_idx_q;
+  logic [           1:0] track_idx_q;
   logic [BF_WORD_AW-1:0] track_word_q;
   logic [          35:0] track_bits_q;
   logic [     TAG_W-1:0] track_tag_q;
@@ -101,23 +101,21 @@ module jl_bf_bank_formal #(
   logic                  track_data_ok_q;
   logic [     RAM_W-1:0] track_data_q;
   logic                  answered_q;
-  logic                  answer_port_q;
   logic                  answer_pos_q;
   logic                  answer_due_q;
   logic [     RAM_W-1:0] answer_data_q;
 
-  wire [7:0] slot0 = dut.bk_slot0;
-  wire [7:0] slot1 = dut.bk_slot1;
-  wire [7:0] give = dut.bk_give0 | dut.bk_give1;
+  wire [3:0] slot0 = dut.bk_slot0;
+  wire [3:0] slot1 = dut.bk_slot1;
+  wire [3:0] give = dut.bk_give0;
   wire       take = pick && !track_q && !answered_q && in_valid[pick_port];
-  wire [7:0] take_slot = pick_port ? slot1 : slot0;
-  logic [2:0] take_idx;
+  wire [3:0] take_slot = pick_port ? slot1 : slot0;
+  logic [1:0] take_idx;
   always @(*) begin
-    take_idx = 3'd0;
-    for (int i = 0; i < 8; i++) if (take_slot[i]) take_idx = 3'(i);
+    take_idx = 2'd0;
+    for (int i = 0; i < 4; i++) if (take_slot[i]) take_idx = 2'(i);
   end
   wire       tracked_given = track_q && give[track_idx_q];
-  wire       tracked_port = dut.bk_give1[track_idx_q];
 
   // expected answer from the word the tracked query's read returned
   function automatic logic positive(logic [RAM_W-1:0] w, logic [35:0] bits);
@@ -145,7 +143,6 @@ module jl_bf_bank_formal #(
       end else if (tracked_given) begin
         track_q       <= 1'b0;
         answered_q    <= 1'b1;
-        answer_port_q <= tracked_port;
         answer_pos_q  <= positive(track_data_ok_q ? track_data_q : ram_rdata, track_bits_q);
         answer_data_q <= track_data_ok_q ? track_data_q : ram_rdata;
       end
@@ -180,8 +177,7 @@ module jl_bf_bank_formal #(
       a_not_reused : assert (!track_q || (!slot0[track_idx_q] && !slot1[track_idx_q]));
       // answered once, with its tag, from a read of its own word
       a_once : assert (!(answered_q && !track_q && answer_due_q) ||
-          (ans_valid_q[answer_port_q] &&
-           ans_tag_q[answer_port_q*TAG_W+:TAG_W] == track_tag_q));
+          (ans_valid_q && ans_tag_q == track_tag_q));
       a_read_word : assert (!(track_q && !dut.bk_read_q[track_idx_q] && dut.bk_cover[track_idx_q]) ||
           (ram_en && !ram_we && ram_addr == track_word_q));
       a_read_in_word : assert (!(take && dut.bk_read &&
@@ -190,19 +186,19 @@ module jl_bf_bank_formal #(
       a_given_read : assert (!tracked_given || dut.bk_read_q[track_idx_q]);
       a_given_data : assert (!tracked_given || (track_data_ok_q ? dut.bk_data == track_data_q :
           (dut.bk_rd_b_q && dut.bk_data == ram_rdata)));
-      a_value : assert (!(answered_q && answer_due_q) || ans_pos_q[answer_port_q] == answer_pos_q);
-      a_parity : assert (!(answered_q && answer_due_q && ^answer_data_q) || ans_pos_q[answer_port_q]);
+      a_value : assert (!(answered_q && answer_due_q) || ans_pos_q == answer_pos_q);
+      a_parity : assert (!(answered_q && answer_due_q && ^answer_data_q) || ans_pos_q);
       // once read it is answered within four cycles
       a_freed : assert (!answer_due_q || !dut.bk_valid_q[track_idx_q]);
       a_rate : assert (!track_q || track_age_q <= 3'd3);
-      a_read_subset : assert ((dut.bk_read_q & ~dut.bk_valid_q) == 8'd0);
+      a_read_subset : assert ((dut.bk_read_q & ~dut.bk_valid_q) == 4'd0);
     end
   end
 
   // reachability
   always @(*) begin
     if (rst_n && started_q) begin
-      c_group : cover ($countones(dut.bk_read_q) >= 4);
+      c_group : cover ($countones(dut.bk_read_q) >= 3);
       c_late : cover (answered_q && answer_due_q && track_data_ok_q);
       c_bad : cover (answered_q && answer_due_q && ^answer_data_q);
     end

@@ -1,15 +1,18 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
-prove: depth 6
+bmc: mode bmc
+bmc: depth 20
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: smtbmc yices
+prove: abc pdr
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -36,17 +36,18 @@ module jl_bf_reasm_formal #(
   logic [      5:0] total;
   logic [      7:0] slot_valid;
   logic [      6:0] alloc_slot;
-  logic [     63:0] ans_valid;
-  logic [     63:0] ans_pos;
-  logic [64*TAG_W-1:0] ans_tag;
+  logic [     31:0] ans_valid;
+  logic [     31:0] ans_pos;
+  logic [32*TAG_W-1:0] ans_tag;
+  logic             pair;
 
   assign total = 6'($countones(alloc_queried));
   always @(*) begin
     for (int j = 0; j < 8; j++) slot_valid[j] = !alloc_follow && (total > 6'(j));
   end
-  assign ans_valid = {{(64 - NPORTS) {1'b0}}, ans_valid_in};
-  assign ans_pos = {{(64 - NPORTS) {1'b0}}, ans_pos_in};
-  assign ans_tag = {{((64 - NPORTS) * TAG_W) {1'b0}}, ans_tag_in};
+  assign ans_valid = {{(32 - NPORTS) {1'b0}}, ans_valid_in};
+  assign ans_pos = {{(32 - NPORTS) {1'b0}}, ans_pos_in};
+  assign ans_tag = {{((32 - NPORTS) * TAG_W) {1'b0}}, ans_tag_in};
 
   jl_bf_reasm #(
       .RA_AW(RA_AW)
@@ -87,6 +88,7 @@ module jl_bf_reasm_formal #(
       .credit_ret_q       (credit_ret_q),
       .stat_positives_q   (stat_positives_q),
       .occupancy          (occupancy),
+      .pair               (pair),
       .pending            (pending)
   );
 
@@ -146,7 +148,11 @@ module jl_bf_reasm_formal #(
   logic [RA_AW:0] model_head_q;
   logic [    2:0] model_span[DEPTH];
   logic           group_open;
+  logic           next_open;
+  logic [RA_AW-1:0] model_next;
   always @(*) begin
+    model_next = model_head_q[RA_AW-1:0] + RA_AW'(model_span[model_head_q[RA_AW-1:0]]);
+    next_open = (open_q[model_next*8+:8] & ~answered_now[model_next*8+:8]) != 8'd0;
     group_open = 1'b0;
     for (int k = 0; k < 8; k++) begin
       if (k < model_span[model_head_q[RA_AW-1:0]]) begin
@@ -182,14 +188,16 @@ module jl_bf_reasm_formal #(
         model_follow[alloc_id] <= alloc_follow;
       end
       if (dut.ra_release) begin
-        model_head_q  <= model_head_q + (RA_AW + 1)'(model_span[model_head_q[RA_AW-1:0]]);
+        model_head_q  <= model_head_q + (RA_AW + 1)'(model_span[model_head_q[RA_AW-1:0]]) +
+            (RA_AW + 1)'(pair);
         rel_queried_q <= model_queried[model_head_q[RA_AW-1:0]];
         rel_follow_q  <= model_follow[model_head_q[RA_AW-1:0]];
-        rel_last_q    <= last_pos_q;
+        rel_last_q    <= (prb_valid_q || rob_valid_q) ? (rob_valid_q ? 48'd0 : prb_pos_q) :
+            last_pos_q;
       end
       if (prb_valid_q || rob_valid_q) begin
-        next_out_q <= next_out_q + 7'd1;
-        last_pos_q <= prb_valid_q ? prb_pos_q : 48'd0;
+        next_out_q <= next_out_q + 7'(prb_valid_q) + 7'(rob_valid_q);
+        last_pos_q <= rob_valid_q ? 48'd0 : prb_pos_q;
       end
     end
   end
@@ -197,14 +205,13 @@ module jl_bf_reasm_formal #(
   // properties
   always @(*) begin
     if (rst_n && started_q) begin
-      // one result a cycle, in arrival order, each lookup once
-      a_one : assert (!(prb_valid_q && rob_valid_q));
+      // results in arrival order, each lookup once; a probe result beside a
+      // bypass result is the older one
       a_order_prb : assert (!prb_valid_q || prb_slot_q == next_out_q);
-      a_order_rob : assert (!rob_valid_q || rob_slot_q == next_out_q);
-      a_not_ahead : assert (next_out_q != next_in_q || !(prb_valid_q || rob_valid_q) ||
-          occupancy != '0 || 1'b1);
+      a_order_rob : assert (!rob_valid_q || rob_slot_q == next_out_q + 7'(prb_valid_q));
       // released only when none of its slots is open
       a_complete : assert (!dut.ra_release || !group_open);
+      a_pair_complete : assert (!pair || (!next_open && model_span[model_next] == 3'd1));
       a_head : assert (dut.ra_head_q == model_head_q);
       a_pending : assert (dut.ra_pend_q == open_q);
       // positives only at queried lengths; a follower repeats the lookup before it
@@ -212,6 +219,7 @@ module jl_bf_reasm_formal #(
           rel_follow_q);
       a_follow : assert (!(prb_valid_q || rob_valid_q) || !rel_follow_q ||
           (prb_valid_q ? prb_pos_q : 48'd0) == rel_last_q);
+      a_released_in : assert (7'(next_out_q - next_in_q) != 7'd1);
     end
   end
 
@@ -220,6 +228,7 @@ module jl_bf_reasm_formal #(
     if (rst_n && started_q) begin
       c_two_pass : cover (dut.ra_release && dut.ra_span == 3'd2);
       c_follow : cover (prb_valid_q && rel_follow_q);
+      c_pair : cover (prb_valid_q && rob_valid_q);
       c_full : cover (!alloc_ready && alloc_valid == 1'b0 && occupancy == (RA_AW + 1)'(DEPTH));
     end
   end

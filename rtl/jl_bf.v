@@ -228,6 +228,10 @@ module jl_bf #(
   wire [     RA_AW-1:0] bf_rp_base;
   wire [       2:0] bf_rp_span;
   wire              bf_rp_last;
+  // the pass number widened past the entry width, of which the low bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RA_AW+2:0]  bf_rp_pass_w = {{RA_AW{1'b0}}, bf_rp_pass_q};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // a lookup that needs further passes waits for room in the replay queue
   assign bf_take_ok = bf_ra_ready && (bf_head[REC_SPAN+:3] <= 3'd2 || bf_rp_ready);
@@ -294,7 +298,7 @@ module jl_bf #(
     if (req_bf_replay) begin
       bf_cont_hash_q   <= bf_slot_hash[0+:NPASS*JL_H_BF_W];
       bf_cont_svalid_q <= bf_slot_valid[0+:NPASS];
-      bf_cont_id_q     <= bf_rp_base + {{(RA_AW - 3) {1'b0}}, bf_rp_pass_q};
+      bf_cont_id_q     <= bf_rp_base + bf_rp_pass_w[RA_AW-1:0];
     end
   end
 

@@ -158,7 +158,13 @@ module jl_bf_reasm #(
   always @* begin
     ra_free = FULL - occupancy;
   end
-  assign alloc_ready = (ra_free >= {{(RA_AW - 2) {1'b0}}, alloc_span});
+  // spans and steps widened past the pointer width, of which the low bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RA_AW+3:0] ra_alloc_span_w = {{(RA_AW + 1) {1'b0}}, alloc_span};
+  wire [RA_AW+3:0] ra_span_w = {{(RA_AW + 1) {1'b0}}, ra_span};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign alloc_ready = (ra_free >= ra_alloc_span_w[RA_AW:0]);
   assign alloc_id = ra_tail;
   assign pending = ra_pend_q;
 
@@ -271,14 +277,18 @@ module jl_bf_reasm #(
   wire             ra_pair;
   wire [      2:0] ra_step;
 
-  assign ra_next = ra_head + {{(RA_AW - 3) {1'b0}}, ra_span};
+  assign ra_next = ra_head + ra_span_w[RA_AW-1:0];
   assign ra_next_ctx = ra_ctx_q[ra_next];
-  assign ra_next_ok = (occupancy > {{(RA_AW - 2) {1'b0}}, ra_span}) &&
+  assign ra_next_ok = (occupancy > ra_span_w[RA_AW:0]) &&
       (ra_next_ctx[CX_SPAN+:3] == 3'd1) && !ra_next_ctx[CX_FOLLOW] &&
       ((ra_pend_q[ra_next*NSLOT+:NSLOT] & ~ra_hit[ra_next*NSLOT+:NSLOT]) == {NSLOT{1'b0}}) &&
       ((ra_spos_q[ra_next*NSLOT+:NSLOT] | ra_set[ra_next*NSLOT+:NSLOT]) == {NSLOT{1'b0}});
   assign ra_pair = ra_release && ra_to_prb && ra_next_ok;
   assign ra_step = ra_span + {2'b00, ra_pair};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RA_AW+3:0] ra_step_w = {{(RA_AW + 1) {1'b0}}, ra_step};
+  /* verilator lint_on UNUSEDSIGNAL */
   assign pair = ra_pair;
 
   // ring
@@ -293,10 +303,10 @@ module jl_bf_reasm #(
       ra_pend_q <= ra_pend_next;
       ra_spos_q <= ra_spos_next;
       if (alloc_valid) begin
-        ra_tail_q <= ra_tail_q + {{(RA_AW - 2) {1'b0}}, alloc_span};
+        ra_tail_q <= ra_tail_q + ra_alloc_span_w[RA_AW:0];
       end
       if (ra_release) begin
-        ra_head_q     <= ra_head_q + {{(RA_AW - 2) {1'b0}}, ra_step};
+        ra_head_q     <= ra_head_q + ra_step_w[RA_AW:0];
         ra_last_pos_q <= ra_pair ? {JL_NLONG{1'b0}} : ra_head_pos;
       end
     end
