@@ -517,13 +517,67 @@ Cell budget
 ~~~~~~~~~~~
 
 The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
-12). The first budget below was set before the RTL for eight slots and
-8-entry banks with two answers a cycle. The review raised the input buffer
-share, and the change to sixteen slots (for the rate) and 4-entry banks
-with one answer a cycle (to pay for it) moved the shares to the second
-column.
+12). The budget below was set before the RTL, for eight slots and 8-entry
+banks with two answers a cycle, with the input buffer share raised after
+review. That design synthesized to 215,745 cells, and with eight slots
+``t_perf_lookup`` ran at 0.78 lookups a cycle. Sixteen slots fixed the rate
+and grew pack, buffer and issue; 4-entry banks answering one query a cycle
+paid for it. The measured column is the synthesis of jl_bf alone at full
+size (``tools/synth.tcl`` with ``SYNTH_TOP=jl_bf`` and the parts kept as
+units, the SDC without its ``current_design`` line). The top line counts the
+128 RAM macro instances of the 32 banks.
 
-BUDGET_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - budget (cells)
+     - measured (cells)
+     - main cost
+   * - pack
+     - 17,000
+     - 24,949
+     - 16 slots x 53 bits, 48-way select; length ranks
+   * - input buffer
+     - 12,000
+     - 29,905
+     - 8 x 1,021 bits and the head select
+   * - issue
+     - 28,000
+     - 39,352
+     - 64 ports x 17 sources x 55 bits, staging, window, spill
+   * - banks (32)
+     - 90,000
+     - 58,901
+     - about 1,840 a bank: queue 4 x 55 bits, age order, word compare,
+       held word, one tester of six 64-way selects
+   * - reassembly
+     - 30,000
+     - 27,734
+     - 32 answer ports decoded onto 16 x 8 slots, 16 x 172 bits of state,
+       release ranks, the paired release
+   * - parity
+     - 10,000 (with top)
+     - 2,637
+     - parity log and reports
+   * - top
+     -
+     - 5,447
+     - replay queue and pass register, engine ports, statistics, 128 RAM
+       macros
+   * - total
+     - 187,000
+     - 188,925
+     -
+
+The same synthesis with the hierarchy flattened (``SYNTH_UNITS`` empty)
+gives 179,651 cells. Its worst setup slack is -586 ps, on the path from
+the ``req_bf_replay`` and hash inputs through the rank count and slot
+select into the window and buffer registers, with the SDC's 500 ps input
+delay on every port. In ``jl_top`` these inputs come from registers in
+``jl_req`` and ``jl_idx``, but the pack path is still the stage's timing
+risk. The banks meet the clock (worst slack +46 ps, RAM output to the
+answer register).
 
 Update engine
 -------------
@@ -587,7 +641,7 @@ share a word.
 Latency and timing as built
 ---------------------------
 
-An unloaded lookup with one probe takes 18 cycles from acceptance to its
+An unloaded lookup with one probe takes 16 cycles from acceptance to its
 response handshake. The stages are below. Each further probe of the same
 lookup adds about 8 cycles, because the lookup goes back through the
 lane's age pick.
@@ -599,10 +653,10 @@ lane's age pick.
      - cycles
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
-   * - filter ranks, window, bank queue, filter read and test,
+   * - filter packing, window, bank queue, filter read and test,
        reassembly (an empty bank queue is read on arrival, and a lookup
        leaves in the cycle its last answer arrives)
-     - 7
+     - 5
    * - probe pick, hash, bank grant, bucket read, ECC, compare
      - 5
    * - result into the head slot, response register

@@ -1,20 +1,26 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
+bmc: mode bmc
+bmc: depth 20
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
 read_slang -I. jl_bf_bank.v jl_bf_bank_formal.sv --top jl_bf_bank_formal
 prep -top jl_bf_bank_formal
 memory_map
+setundef -undriven -anyseq
+setundef -anyseq
 
 [files]
 ../rtl/include/jl_defs.vh

@@ -12,13 +12,15 @@ cover: depth 16
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
 read_slang -I. jl_bf_rank.v jl_bf_reasm.v jl_bf_reasm_formal.sv --top jl_bf_reasm_formal
 prep -top jl_bf_reasm_formal
 memory_map
+setundef -undriven -anyseq
+setundef -anyseq
 
 [files]
 ../rtl/include/jl_defs.vh
