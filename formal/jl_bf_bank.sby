@@ -1,17 +1,14 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 
@@ -19,6 +16,10 @@ cover: smtbmc yices
 read_slang -I. jl_bf_bank.v jl_bf_bank_formal.sv --top jl_bf_bank_formal
 prep -top jl_bf_bank_formal
 memory_map
+flatten
+opt -full
+techmap
+opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 

@@ -104,6 +104,7 @@ module jl_bf_bank_formal #(
   logic                  answer_pos_q;
   logic                  answer_due_q;
   logic [     RAM_W-1:0] answer_data_q;
+  logic                  answer_late_q;
 
   wire [3:0] slot0 = dut.bk_slot0;
   wire [3:0] slot1 = dut.bk_slot1;
@@ -145,6 +146,7 @@ module jl_bf_bank_formal #(
         answered_q    <= 1'b1;
         answer_pos_q  <= positive(track_data_ok_q ? track_data_q : ram_rdata, track_bits_q);
         answer_data_q <= track_data_ok_q ? track_data_q : ram_rdata;
+        answer_late_q <= track_data_ok_q;
       end
       if (take || tracked_given) begin
         track_read_q    <= take && dut.bk_read &&
@@ -199,7 +201,7 @@ module jl_bf_bank_formal #(
   always @(*) begin
     if (rst_n && started_q) begin
       c_group : cover ($countones(dut.bk_read_q) >= 3);
-      c_late : cover (answered_q && answer_due_q && track_data_ok_q);
+      c_late : cover (answered_q && answer_due_q && answer_late_q);
       c_bad : cover (answered_q && answer_due_q && ^answer_data_q);
     end
   end

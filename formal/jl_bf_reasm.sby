@@ -19,6 +19,10 @@ cover: smtbmc yices
 read_slang -I. jl_bf_rank.v jl_bf_reasm.v jl_bf_reasm_formal.sv --top jl_bf_reasm_formal
 prep -top jl_bf_reasm_formal
 memory_map
+flatten
+opt -full
+techmap
+opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 
