@@ -484,9 +484,11 @@ word and answers one query a cycle. A lookup with no query reaches
    * - t+5
      - ``bf_prb_valid``
 
-At one lookup offered a cycle (``t_perf_lookup``, reduced size) the filter
-stage's mean latency to ``bf_prb_valid`` was measured at 7.6 cycles, most
-lookups 7 or 8: the delays above are not all drained between lookups.
+At one lookup offered a cycle the delays above are not all drained between
+lookups, so a loaded lookup spends a few cycles more in the stage than an
+unloaded one. ``t_perf_lookup`` at reduced size (from ``make test``) gave a
+median lookup latency of 31 cycles, against a target of 24, and a 99.9th
+percentile of 36.
 
 Full queues
 ~~~~~~~~~~~

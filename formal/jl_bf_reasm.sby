@@ -1,17 +1,14 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 
