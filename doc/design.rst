@@ -67,19 +67,19 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` packs the hashes of the lookup's eight longest present lengths
-into eight slots as it arrives, so the input buffer holds 53 bits a query
-instead of 48 hashes. Present lengths beyond the eighth are not queried and
-count as positive. A lookup identical to the one before it issues no query
-and takes that lookup's positive lengths. The issue stage sends each slot
-to its bank, up to two a bank per cycle. Each bank reads one word a cycle,
-the read answers every query waiting in the bank for that word, and the
-bank hands the answers to reassembly at two a cycle. A query is positive
-when all six of its bits are set or the word's parity is bad. Reassembly
-holds 16 lookups in arrival order and releases the oldest one per cycle
-once none of its slots is pending. A lookup with no positive length, or
-with an uncorrectable index entry, goes straight to ``jl_rob``. The section
-"Filter stage" below gives the details.
+``jl_bf`` packs the hashes of the lookup's queried lengths into sixteen
+slots as it arrives, so the input buffer holds 53 bits a query instead of
+48 hashes. A lookup with more than sixteen queried lengths gets its hashes
+again from ``jl_req`` for each further pass of eight. A lookup identical
+to the one before it issues no query and takes that lookup's positive
+lengths. The issue stage sends each slot to its bank, up to two a bank per
+cycle. Each bank reads one word a cycle, the read answers every query
+waiting in the bank for that word, and the bank hands the answers to
+reassembly one a cycle. A query is positive when all six of its bits are
+set or the word's parity is bad. Reassembly holds 16 entries in arrival
+order and releases the oldest lookup once none of its slots is pending. A
+lookup with no positive length, or with an uncorrectable index entry, goes
+straight to ``jl_rob``. The section "Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. A lookup that
@@ -486,6 +486,11 @@ jl_req to jl_bf
    ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
    the input buffer or straight from the input. ``jl_req`` admits a lookup
    only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+   ``bf_req_replay_valid`` (registered, one cycle) with ``_family`` and
+   ``_prefix`` asks for a lookup's hashes again. ``jl_req`` refuses intake
+   in that cycle, sends the prefix down its hash stages in the gap, and
+   raises ``req_bf_replay`` with the hashes on ``req_bf_hash`` four cycles
+   later, in a cycle without ``req_bf_valid``.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
@@ -590,7 +595,7 @@ Filter stage
 
 The filter stage (``jl_bf``) takes one lookup a cycle from the front end
 and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
-or to ``jl_rob`` when it has none. It is built from six parts, one module
+or to ``jl_rob`` when it has none. It is built from seven parts, one module
 each.
 
 .. list-table::
@@ -600,26 +605,30 @@ each.
      - module
      - contents
    * - pack
-     - ``jl_bf_pack``
-     - slot selection, the identical-lookup check, probe-work return at the
-       mask
+     - ``jl_bf_pack``, ``jl_bf_rank``
+     - length ranks, slot selection, the identical-lookup check,
+       probe-work return at the mask
    * - input buffer
      - ``jl_bf_buf``
      - 8 packed lookups, in order
    * - issue
      - ``jl_bf_issue``
-     - the window (one lookup), bank grants, 64 staging ports, bank room
+     - the window, the spill register, bank grants, 64 staging ports, bank
+       room
    * - bank (x32)
      - ``jl_bf_bank``
-     - 8-entry queue, read pick and coalescing, held word, two testers, two
-       answer ports, the RAM
+     - 4-entry queue, read pick and coalescing, held word, one tester, one
+       answer port; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
-     - 16 lookups with slot state, release, probe-work return at release
+     - 16 entries with slot state, release, probe-work return at release
+   * - parity
+     - ``jl_bf_perr``
+     - error log, dropped-record count, repair reports
    * - top
      - ``jl_bf``
-     - engine writes and initialisation, parity log and repair reports,
-       statistics, buffer credits
+     - replay queue and pass register, engine writes and initialisation,
+       statistics, buffer and probe-work credits
 
 Packing
 ~~~~~~~
@@ -627,28 +636,38 @@ Packing
 A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 ``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
 bits that belong to the family (the low 16 for IPv4), none when the entry
-is uncorrectable. ``jl_bf_pack`` counts, for every queried length, the
-queried lengths above it, and puts the hash (53 bits: bank, word, six bit
-positions) of the longest queried length into slot 0, the next into slot 1,
-and so on up to slot 7. A slot is the hash alone, because reassembly
-recovers the slot's length from the mask with the same count. Queried
-lengths past the eighth get no query and are positive. Probing runs longest
-first and stops at a clean match, so these extra positives only cost a probe
-when the lookup's answer is shorter than them. With the route mix of the
-performance tests (IPv4 lengths 17 to 24, thirteen IPv6 lengths above /16)
-a /16 rarely holds more than eight lengths.
-
-The count is split into six groups of eight lengths: a count within the
-group and a sum of the group totals above, saturating at 8. With the 48-way
-select of each slot it is the longest path of the stage, about the depth
-of a 32-bit add, and it starts from registers in ``jl_idx`` and ``jl_req``.
+is uncorrectable. ``jl_bf_rank`` gives every queried length its rank, the
+number of queried lengths above it, counted in six groups of eight and
+summed over the groups above. ``jl_bf_pack`` puts the hash (53 bits: bank,
+word, six bit positions) of rank j into slot j, for ranks 0 to 15. Rank r
+belongs to reassembly entry r / 8 of the lookup, slot r mod 8.
 
 The packed record is the context (slot, family, prefix, short match,
 uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
-(8 x 53), eight slot-valid bits and the follower bit, 580 bits in all. It
-goes straight into the window when the window takes a lookup in that cycle
-and the buffer is empty, and into the buffer otherwise. ``jl_bf_pack`` also
-returns ``reserved - popcount(mask)`` probe-work credits one cycle later.
+(16 x 53), sixteen slot-valid bits, the follower bit, the number of
+reassembly entries (span, 1 to 6) and the number of queried lengths, 1,021
+bits in all. It goes straight into the window when the window takes a
+lookup in that cycle and the buffer is empty, and into the buffer
+otherwise. ``jl_bf_pack`` also returns ``reserved - popcount(mask)``
+probe-work credits one cycle later.
+
+Sixteen slots cover every IPv4 lookup and the thirteen IPv6 lengths above
+/16 of the performance tests' route mix. With eight slots, 13% of the
+lookups of ``t_perf_lookup`` (reduced size) needed a further pass, which
+held the rate at 0.78.
+
+Further passes. Every queried length is tested. When the window takes a
+lookup with more than sixteen queried lengths, its prefix, family, mask,
+first reassembly entry and span go into a two-entry replay queue (the
+window does not take such a lookup while the queue is full). The queue head
+asks ``jl_req`` for the hashes of pass 2, and four cycles later the
+returning hashes go through the same pack logic with ranks 16 to 23
+selected into slots 0 to 7. These slots wait in the pass register, which
+the window takes ahead of the buffer, and the next pass is asked for once
+the window has taken it. A pass costs one refused intake cycle and about
+six cycles, so a lookup with n > 16 queried lengths is released about
+``6 * (ceil(n/8) - 2)`` cycles later than one with sixteen, and a run of
+such lookups goes at about one lookup in that many cycles.
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -676,7 +695,9 @@ non-zero and ``same`` covers every queried length. A follower issues no
 query, has no pending slot, and when it reaches the head of reassembly it
 is released with the positive set of the lookup released just before it,
 which is its leader. Followers chain: in a stream of identical lookups only
-the first issues queries.
+the first issues queries. The query statistic counts a follower's lengths
+as queries, answered by its leader's reads. Followers borrow filter
+answers only, and every lookup of the stream still probes the hash table.
 
 Why this cannot produce a third answer. A request level is high from
 before the unit's RAM write until after its ``done``, so a cycle without
@@ -699,42 +720,51 @@ the next lookup of a stream from borrowing even when it touches another
 Issue
 ~~~~~
 
-The window holds one lookup with its slots and a pending bit per slot. A
-slot's rank is the number of pending slots below it that go to the same
-bank. In each cycle slot ``j`` issues when its rank is 0 and its bank has
-room for one, or its rank is 1 and its bank has room for two. Port ``p`` of
-bank ``b`` is driven by the slot of bank ``b`` and rank ``p``, an AND-OR
-over eight slots, and the port is registered (staging, 2 x 32 ports of
-``BF_WORD_AW + 36 + 7`` bits: word, bit positions, reassembly entry and
-slot). When the last pending slot issues, the window takes the next
-lookup in the same cycle, from the buffer head or the input, and allocates
-its reassembly entry, so a lookup whose slots use at most two ports of any
-bank passes in one cycle. A lookup with three or more slots in one bank
-stays a second cycle, and a full bank or a full reassembly holds the
-window. The buffer then fills, and ``jl_req`` stops when its eight credits
-are gone.
+The window holds one lookup (or one further pass) with its slots and a
+pending bit per slot. A slot's rank in its bank is the number of pending
+slots below it that go to the same bank, plus one when the spill register
+holds a slot of that bank. In each cycle a slot issues when its rank is 0
+and its bank has room for one, or its rank is 1 and its bank has room for
+two. Port ``p`` of bank ``b`` is driven by the spill (port 0) or the slot
+of bank ``b`` and rank ``p``, an AND-OR over seventeen sources, and the
+port is registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits:
+word, bit positions, reassembly entry and slot).
 
-The issue stage keeps a room count per bank (0 to 8), less the queries
-issued and plus the entries the bank freed, which reach it one cycle late.
+The window takes the next lookup in the same cycle when no slot is left,
+or when one slot is left and the spill register is free or issues in that
+cycle; the leftover slot then moves to the spill register. A lookup
+therefore stays a second cycle only when two or more slots are left over.
+With k queried lengths spread uniformly over 32 banks, some bank gets
+three or more with probability 0.0093 (k = 5), 0.0182 (k = 6), 0.0310
+(k = 7) and 0.0484 (k = 8), which would cap a one-lookup window without a
+spill at 0.991 to 0.954 lookups a cycle. With the spill the window stalls
+only when two slots are left over (four in one bank, two triples, or a
+pair in the bank of the spill's slot), about 0.2% of lookups at k = 8 and
+0.02% at k = 5. A full bank or a full reassembly holds the window. The
+buffer then fills, and ``jl_req`` stops when its eight credits are gone.
+
+The issue stage keeps a room count per bank (0 to 4), less the queries
+issued and plus the entry the bank freed, which reaches it one cycle late.
 
 Bank
 ~~~~
 
-Each bank holds up to 8 queries, each in a state: waiting or read. In a
+Each bank holds up to 4 queries, each in a state: waiting or read. In a
 cycle in which the bank may read, the oldest waiting query (an incoming
 one when none waits) gives the word, and every waiting or incoming query
 for that word becomes read. The RAM is addressed straight from this pick,
 so a query that finds its bank idle is read in the cycle it arrives. The
 read word (65 bits with parity) is tested in the next cycle and also kept
-in the bank's held-word register. Each cycle the bank answers the two
-lowest-numbered read queries, by selecting the six bits of the word (RAM
+in the bank's held-word register. Each cycle the bank answers its
+lowest-numbered read query, by selecting the six bits of the word (RAM
 output in the first cycle of a group, held word after) and ANDing them; a
 bad parity makes the answer positive. An answer is (valid, positive,
 reassembly entry, slot), registered at the bank, and its entry is freed.
-The bank may read when at most two read queries remain to be answered, so
-a new word reaches the testers only after the previous group is done. A
-group of g queries therefore takes ``ceil(g/2)`` cycles, and a bank keeps
-answering two queries a cycle, the rate at which it takes them in.
+The bank may read when at most one read query remains to be answered, so a
+new word reaches the tester only after the previous group is done. A group
+of g queries therefore takes g cycles. A bank answers one query a cycle,
+which matches the one word it reads a cycle, and coalescing saves reads
+and RAM power rather than answer slots.
 
 An engine write takes the RAM in a cycle in which the bank does not read,
 or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
@@ -745,39 +775,59 @@ the held word.
 Reassembly
 ~~~~~~~~~~
 
-Reassembly is a ring of 16 entries in arrival order. An entry holds the
-context, the queried-length mask, the follower bit and a pending and a
-positive bit per slot. The 64 answer ports set and clear these bits through
-a decode of their 7-bit tag. The head is released when it has no pending
-slot, counting this cycle's answers, so a lookup leaves in the cycle its
-last answer arrives. Its positive lengths are the queried lengths ranked
-past 7 and those of the slots that answered positive (the rank is recomputed
-from the head's mask), or for a follower the positive set of the lookup
-released before. The release registers drive ``bf_prb_*`` or ``bf_rob_*``.
-A later pipeline stage returns ``popcount(mask) - popcount(positive)``
-probe-work credits and counts the positives.
+Reassembly is a ring of 16 entries in arrival order. A lookup takes one
+entry per eight queried lengths (at least one), all allocated when the
+window takes it, so its entries are adjacent and a further pass finds its
+entry waiting. The first entry holds the context, the queried-length mask,
+the follower bit, the span and the number of queried lengths. Every entry
+holds a pending and a positive bit per slot, set for its slots at
+allocation. The 32 answer ports set and clear these bits through a decode
+of their 7-bit tag (entry, slot). The head lookup is released when none of
+its entries has a pending slot, counting this cycle's answers, so a lookup
+leaves in the cycle its last answer arrives. The positive bit of each
+queried length is the slot bit at its rank (recomputed from the mask), or
+for a follower the positive set of the lookup released before. The release
+registers drive ``bf_prb_*`` or ``bf_rob_*``.
+
+Release runs at one lookup a cycle, the arrival rate, so a delay of one
+lookup (two words in one bank, a spilled slot) would otherwise stay in the
+pipeline for every lookup behind it. When the head goes to ``jl_prb`` and
+the next lookup has a single entry, is not a follower, has all its answers
+and no positive slot, the next lookup goes to ``jl_rob`` in the same cycle.
+The two ports then carry different slots, and the probe result is the
+older one. A later pipeline stage returns ``popcount(mask) -
+popcount(positive)`` probe-work credits for a lookup to ``jl_prb`` and
+``popcount(mask)`` for one to ``jl_rob``, and counts the positives. A cycle
+can return more credits than ``bf_req_pcredit_ret`` carries (127); the
+excess goes out in the next cycle.
 
 Parity
 ~~~~~~
 
-Each read with bad parity is one error. The top level logs the one from the
-lowest-numbered bank on ``bf_err_valid`` and counts the others of the same
-cycle on ``bf_err_drops`` (6 bits), which ``jl_csr`` adds into the
-statistic at 0x18C.
+A read with bad parity is one error, raised once, in the cycle the word
+leaves the RAM. The answers of its group all test positive, also those
+answered from the held word later, but they raise nothing more. The error
+of the lowest-numbered bank is logged on ``bf_err_valid``, and the other
+errors of the same cycle are counted on ``bf_err_drops`` (6 bits), which
+``jl_csr`` adds into the statistic at 0x18C.
 
 For repair, each bank has one pending report (word address). A bad read
 fills it when it is empty, and a round-robin pick moves one pending report
 a cycle into the 4-entry queue to ``jl_upd``. A bad read that finds its
 bank's report taken by another word is not queued. The word is still bad,
 and every read of it answers positive and is reported again, so it is
-queued at a later read. The queue itself never drops. A word can be queued
+queued at a later read. A word that is never read again is never repaired,
+and no lookup uses it. The queue itself never drops. A word can be queued
 twice, and the engine then rewrites it twice from the same counters.
 
 Latency
 ~~~~~~~
 
-An unloaded lookup with one query takes 5 cycles, from ``idx_bf_valid`` to
-``bf_prb_valid``. A lookup with no query reaches ``bf_rob_valid`` in 2.
+An unloaded lookup takes 5 cycles from ``idx_bf_valid`` to
+``bf_prb_valid`` when no two of its queried words share a bank, and one
+more cycle for each further query in one bank, because a bank reads one
+word and answers one query a cycle. A lookup with no query reaches
+``bf_rob_valid`` in 2. Further passes add about six cycles each.
 
 .. list-table::
    :header-rows: 1
@@ -797,6 +847,12 @@ An unloaded lookup with one query takes 5 cycles, from ``idx_bf_valid`` to
    * - t+5
      - ``bf_prb_valid``
 
+At one lookup offered a cycle the delays above are not all drained between
+lookups, so a loaded lookup spends a few cycles more in the stage than an
+unloaded one. ``t_perf_lookup`` at reduced size (from ``make test``) gave a
+median lookup latency of 31 cycles, against a target of 24, and a 99.9th
+percentile of 36.
+
 Full queues
 ~~~~~~~~~~~
 
@@ -807,14 +863,16 @@ Full queues
      - when full
    * - input buffer (8)
      - never overflows: ``jl_req`` admits a lookup only with a credit
-   * - window (1)
+   * - window (1) and spill (1)
      - the next lookup waits in the buffer
-   * - bank queue (8)
+   * - bank queue (4)
      - the slot waits in the window
-   * - answers (2 a bank)
-     - the bank does not read until at most two answers remain
+   * - answers (1 a bank)
+     - the bank does not read until at most one answer remains
    * - reassembly (16)
-     - the window does not take a lookup
+     - the window does not take a lookup whose span does not fit
+   * - replay queue (2)
+     - the window does not take a lookup with more than sixteen lengths
    * - repair report (1 a bank, queue of 4)
      - the word is reported again at its next read
    * - error log (1 a cycle)
@@ -824,37 +882,67 @@ Cell budget
 ~~~~~~~~~~~
 
 The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
-12), RAM macros excluded. The shares are below.
+12). The budget below was set before the RTL, for eight slots and 8-entry
+banks with two answers a cycle, with the input buffer share raised after
+review. That design synthesized to 215,745 cells, and with eight slots
+``t_perf_lookup`` ran at 0.78 lookups a cycle. Sixteen slots fixed the rate
+and grew pack, buffer and issue; 4-entry banks answering one query a cycle
+paid for it. The measured column is the synthesis of jl_bf alone at full
+size (``tools/synth.tcl`` with ``SYNTH_TOP=jl_bf`` and the parts kept as
+units, the SDC without its ``current_design`` line). The top line counts the
+128 RAM macro instances of the 32 banks.
 
 .. list-table::
    :header-rows: 1
 
    * - part
      - budget (cells)
+     - measured (cells)
      - main cost
    * - pack
-     - 16,000
-     - 8 slots x 53 bits, 48-way select; length ranks
+     - 17,000
+     - 24,949
+     - 16 slots x 53 bits, 48-way select; length ranks
    * - input buffer
-     - 10,000
-     - 8 x 580 bits and the head select
+     - 12,000
+     - 29,905
+     - 8 x 1,021 bits and the head select
    * - issue
      - 28,000
-     - 64 ports x 8 slots x 55 bits, staging, window
+     - 39,352
+     - 64 ports x 17 sources x 55 bits, staging, window, spill
    * - banks (32)
      - 90,000
-     - 2,800 a bank: queue 8 x 55 bits, age order, word compare, held
-       word, two testers of six 64-way selects
+     - 58,901
+     - about 1,840 a bank: queue 4 x 55 bits, age order, word compare,
+       held word, one tester of six 64-way selects
    * - reassembly
-     - 28,000
-     - 64 answer ports decoded onto 16 x 8 slots, 16 x 160 bits of state,
-       release ranks
+     - 30,000
+     - 27,734
+     - 32 answer ports decoded onto 16 x 8 slots, 16 x 172 bits of state,
+       release ranks, the paired release
+   * - parity
+     - 10,000 (with top)
+     - 2,637
+     - parity log and reports
    * - top
-     - 6,000
-     - engine ports, parity log and reports, statistics
-   * - total
-     - 178,000
      -
+     - 5,447
+     - replay queue and pass register, engine ports, statistics, 128 RAM
+       macros
+   * - total
+     - 187,000
+     - 188,925
+     -
+
+The same synthesis with the hierarchy flattened (``SYNTH_UNITS`` empty)
+gives 179,651 cells. Its worst setup slack is -586 ps, on the path from
+the ``req_bf_replay`` and hash inputs through the rank count and slot
+select into the window and buffer registers, with the SDC's 500 ps input
+delay on every port. In ``jl_top`` these inputs come from registers in
+``jl_req`` and ``jl_idx``, but the pack path is still the stage's timing
+risk. The banks meet the clock (worst slack +46 ps, RAM output to the
+answer register).
 
 Update engine
 -------------
@@ -1102,8 +1190,9 @@ at which a lookup with positive lengths reaches ``jl_prb``.
      - cycles
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
-   * - filter ranks, window, bank queue, filter read and test,
-       reassembly
+   * - filter packing, window, bank queue, filter read and test,
+       reassembly (an empty bank queue is read on arrival, and a lookup
+       leaves in the cycle its last answer arrives)
      - 5
    * - probe: key, hash, bank grant, read with raw compare and syndromes
        (cycle 0 to 3 of "Timing of one probe")
