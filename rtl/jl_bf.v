@@ -117,42 +117,42 @@ module jl_bf #(
   localparam WAIT_W = 5;
   localparam [WAIT_W-1:0] WAIT_LIMIT = JL_HOLD_WAIT;
 
-  integer                  g;
-  integer                  k;
+  integer                       g;
+  integer                       k;
 
   // packing
-  wire                     bf_in_valid;
-  wire    [  JL_NLONG-1:0] bf_queried;
+  wire                          bf_in_valid;
+  wire    [       JL_NLONG-1:0] bf_queried;
   wire    [NSLOT*JL_H_BF_W-1:0] bf_slot_hash;
-  wire    [     NSLOT-1:0] bf_slot_valid;
-  wire                     bf_follow;
-  wire    [           6:0] bf_pack_credit;
-  wire    [           5:0] bf_total;
-  wire    [           2:0] bf_span;
-  reg     [           2:0] bf_rp_pass_q;
-  wire    [  JL_NLONG-1:0] bf_rp_queried;
+  wire    [          NSLOT-1:0] bf_slot_valid;
+  wire                          bf_follow;
+  wire    [                6:0] bf_pack_credit;
+  wire    [                5:0] bf_total;
+  wire    [                2:0] bf_span;
+  reg     [                2:0] bf_rp_pass_q;
+  wire    [       JL_NLONG-1:0] bf_rp_queried;
 
   assign bf_in_valid = req_bf_valid && idx_bf_valid;
 
   jl_bf_pack u_pack (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (bf_in_valid),
-      .in_family       (req_bf_family),
-      .in_mask         (idx_bf_mask),
-      .in_uncorrectable(idx_bf_uncorrectable),
-      .in_hash         (req_bf_hash),
-      .in_same         (req_bf_same),
-      .in_replay       (req_bf_replay),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (bf_in_valid),
+      .in_family        (req_bf_family),
+      .in_mask          (idx_bf_mask),
+      .in_uncorrectable (idx_bf_uncorrectable),
+      .in_hash          (req_bf_hash),
+      .in_same          (req_bf_same),
+      .in_replay        (req_bf_replay),
       .in_replay_queried(bf_rp_queried),
-      .in_replay_pass  (bf_rp_pass_q),
-      .pk_queried      (bf_queried),
-      .pk_total        (bf_total),
-      .pk_span         (bf_span),
-      .pk_slot_hash    (bf_slot_hash),
-      .pk_slot_valid   (bf_slot_valid),
-      .pk_follow       (bf_follow),
-      .pk_credit_q     (bf_pack_credit)
+      .in_replay_pass   (bf_rp_pass_q),
+      .pk_queried       (bf_queried),
+      .pk_total         (bf_total),
+      .pk_span          (bf_span),
+      .pk_slot_hash     (bf_slot_hash),
+      .pk_slot_valid    (bf_slot_valid),
+      .pk_follow        (bf_follow),
+      .pk_credit_q      (bf_pack_credit)
   );
 
   // input buffer
@@ -209,28 +209,28 @@ module jl_bf #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // further passes: one replay at a time, its slots held until the window takes them
-  wire              bf_rp_push;
-  wire              bf_rp_ready;
-  wire              bf_rp_valid;
-  wire [  RP_W-1:0] bf_rp_head;
-  wire              bf_rp_pop;
+  wire                        bf_rp_push;
+  wire                        bf_rp_ready;
+  wire                        bf_rp_valid;
+  wire [            RP_W-1:0] bf_rp_head;
+  wire                        bf_rp_pop;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       1:0] bf_rp_count;
+  wire [                 1:0] bf_rp_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg               bf_rp_wait_q;
-  reg               bf_cont_valid_q;
-  reg  [NPASS*JL_H_BF_W-1:0] bf_cont_hash_q;
-  reg  [     NPASS-1:0] bf_cont_svalid_q;
-  reg  [     RA_AW-1:0] bf_cont_id_q;
-  wire              bf_cont_take;
-  wire              bf_take_ok;
-  wire [     RA_AW-1:0] bf_rp_base;
-  wire [       2:0] bf_rp_span;
-  wire              bf_rp_last;
+  reg                         bf_rp_wait_q;
+  reg                         bf_cont_valid_q;
+  reg  [ NPASS*JL_H_BF_W-1:0] bf_cont_hash_q;
+  reg  [           NPASS-1:0] bf_cont_svalid_q;
+  reg  [           RA_AW-1:0] bf_cont_id_q;
+  wire                        bf_cont_take;
+  wire                        bf_take_ok;
+  wire [           RA_AW-1:0] bf_rp_base;
+  wire [                 2:0] bf_rp_span;
+  wire                        bf_rp_last;
   // the pass number widened past the entry width, of which the low bits are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RA_AW+2:0]  bf_rp_pass_w = {{RA_AW{1'b0}}, bf_rp_pass_q};
+  wire [           RA_AW+2:0] bf_rp_pass_w = {{RA_AW{1'b0}}, bf_rp_pass_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // a lookup that needs further passes waits for room in the replay queue
@@ -242,11 +242,11 @@ module jl_bf #(
       .DEPTH(RP_DEPTH),
       .AW   (1)
   ) u_replay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bf_rp_push),
-      .in_ready (bf_rp_ready),
-      .in_data  ({
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(bf_rp_push),
+      .in_ready(bf_rp_ready),
+      .in_data({
         bf_head[REC_SPAN+:3],
         bf_ra_id,
         bf_head[REC_QUERIED+:JL_NLONG],
@@ -255,8 +255,8 @@ module jl_bf #(
       }),
       .out_valid(bf_rp_valid),
       .out_ready(bf_rp_pop),
-      .out_data (bf_rp_head),
-      .count    (bf_rp_count)
+      .out_data(bf_rp_head),
+      .count(bf_rp_count)
   );
 
   assign bf_rp_queried = bf_rp_head[65+:JL_NLONG];
@@ -306,11 +306,11 @@ module jl_bf #(
       .BF_WORD_AW(BF_WORD_AW),
       .RA_AW     (RA_AW)
   ) u_issue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (bf_head_valid),
-      .in_slot_hash (bf_head[REC_HASH+:NSLOT*JL_H_BF_W]),
-      .in_slot_valid(bf_head[REC_SVALID+:NSLOT]),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (bf_head_valid),
+      .in_slot_hash   (bf_head[REC_HASH+:NSLOT*JL_H_BF_W]),
+      .in_slot_valid  (bf_head[REC_SVALID+:NSLOT]),
       .ra_ready       (bf_take_ok),
       .ra_id          (bf_ra_id),
       .in_take        (bf_take),
@@ -319,12 +319,12 @@ module jl_bf #(
       .cont_slot_valid(bf_cont_svalid_q),
       .cont_id        (bf_cont_id_q),
       .cont_take      (bf_cont_take),
-      .bank_freed   (bf_freed),
-      .stg_valid_q  (bf_stg_valid),
-      .stg_word_q   (bf_stg_word),
-      .stg_bits_q   (bf_stg_bits),
-      .stg_tag_q    (bf_stg_tag),
-      .space        (bf_space)
+      .bank_freed     (bf_freed),
+      .stg_valid_q    (bf_stg_valid),
+      .stg_word_q     (bf_stg_word),
+      .stg_bits_q     (bf_stg_bits),
+      .stg_tag_q      (bf_stg_tag),
+      .space          (bf_space)
   );
 
   // engine init
@@ -454,6 +454,7 @@ module jl_bf #(
           .AW   (BF_WORD_AW)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_en),
           .we   (ram_we),
           .addr (ram_addr),
@@ -464,10 +465,10 @@ module jl_bf #(
   endgenerate
 
   // reassembly
-  wire [          6:0] bf_rel_credit;
+  wire [                 6:0] bf_rel_credit;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      RA_AW:0] bf_ra_occupancy;
+  wire [             RA_AW:0] bf_ra_occupancy;
   wire [(1<<RA_AW)*NPASS-1:0] bf_ra_pending;
   wire                        bf_ra_pair;
   /* verilator lint_on UNUSEDSIGNAL */

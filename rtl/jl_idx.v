@@ -357,6 +357,7 @@ module jl_idx #(
       .IN_REG(1)
   ) u_ram_v4_0 (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (idx_v4_0_en),
       .we   (idx_v4_0_we),
       .addr (idx_v4_0_addr),
@@ -371,6 +372,7 @@ module jl_idx #(
       .IN_REG(1)
   ) u_ram_v4_1 (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (idx_v4_1_en),
       .we   (idx_v4_1_we),
       .addr (idx_v4_1_addr),
@@ -385,6 +387,7 @@ module jl_idx #(
       .IN_REG(1)
   ) u_ram_v6_0 (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (idx_v6_0_en),
       .we   (idx_v6_0_we),
       .addr (idx_v6_0_addr),
@@ -399,6 +402,7 @@ module jl_idx #(
       .IN_REG(1)
   ) u_ram_v6_1 (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (idx_v6_1_en),
       .we   (idx_v6_1_we),
       .addr (idx_v6_1_addr),
@@ -421,9 +425,9 @@ module jl_idx #(
   end
 
   // lookup fields beside the RAM read
-  reg                  idx_lk_family_2;
-  reg                  idx_lk_odd_2;
-  reg  [ JL_TOP_W-1:0] idx_lk_top16_2;
+  reg                idx_lk_family_2;
+  reg                idx_lk_odd_2;
+  reg [JL_TOP_W-1:0] idx_lk_top16_2;
 
   always @(posedge clk) begin
     idx_lk_family_1 <= req_idx_rd_family;
@@ -441,13 +445,13 @@ module jl_idx #(
 
   // lookup decode
   wire [JL_IE_V4_DATA_W-1:0] idx_lk_v4_data;
-  wire                       idx_lk_v4_corrected;
-  wire                       idx_lk_v4_uncorrectable;
-  wire [                7:0] idx_lk_v4_syndrome;
+  wire idx_lk_v4_corrected;
+  wire idx_lk_v4_uncorrectable;
+  wire [7:0] idx_lk_v4_syndrome;
   wire [JL_IE_V6_DATA_W-1:0] idx_lk_v6_data;
-  wire                       idx_lk_v6_corrected;
-  wire                       idx_lk_v6_uncorrectable;
-  wire [                7:0] idx_lk_v6_syndrome;
+  wire idx_lk_v6_corrected;
+  wire idx_lk_v6_uncorrectable;
+  wire [7:0] idx_lk_v6_syndrome;
 
   jl_secded_dec #(
       .K (JL_IE_V4_DATA_W),
@@ -529,8 +533,7 @@ module jl_idx #(
   wire idx_lane1_err = lane1_err_valid && !idx_op_repair;
 
   // error records, lookup first, then lane 0, then lane 1
-  wire [1:0] idx_err_count = {1'b0, idx_lk_err_3} + {1'b0, idx_lane0_err} +
-      {1'b0, idx_lane1_err};
+  wire [1:0] idx_err_count = {1'b0, idx_lk_err_3} + {1'b0, idx_lane0_err} + {1'b0, idx_lane1_err};
 
   reg idx_err_uncorrectable;
   reg idx_err_agent_engine;
@@ -605,20 +608,20 @@ module jl_idx #(
 
   // reports for repair
   jl_idx_bad u_bad (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (idx_init_begin),
-      .in_valid  ({
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(idx_init_begin),
+      .in_valid({
         idx_lane1_err && lane1_err_uncorrectable,
         idx_lane0_err && lane0_err_uncorrectable,
         idx_lk_err_3 && idx_lk_err_uncorrectable_3
       }),
-      .in_family ({idx_walk_family_q, idx_walk_family_q, idx_lk_err_family_3}),
-      .in_top16  ({lane1_err_top16, lane0_err_top16, idx_lk_err_top16_3}),
-      .out_valid (idx_upd_bad_valid),
-      .out_ready (upd_idx_bad_ready),
+      .in_family({idx_walk_family_q, idx_walk_family_q, idx_lk_err_family_3}),
+      .in_top16({lane1_err_top16, lane0_err_top16, idx_lk_err_top16_3}),
+      .out_valid(idx_upd_bad_valid),
+      .out_ready(upd_idx_bad_ready),
       .out_family(idx_upd_bad_family),
-      .out_top16 (idx_upd_bad_top16)
+      .out_top16(idx_upd_bad_top16)
   );
 
 endmodule

@@ -330,6 +330,7 @@ module jl_prb #(
             .AW   (AW)
         ) u_ram (
             .clk  (clk),
+            .rst_n(rst_n),
             .en   (prb_ram_en[RAM_I]),
             .we   (prb_ram_we[RAM_I]),
             .addr (prb_addr),

@@ -12,6 +12,7 @@ module jl_ram_sp #(
     parameter IN_REG = 0
 ) (
     input  wire             clk,
+    input  wire             rst_n,
     input  wire             en,
     input  wire             we,
     input  wire [   AW-1:0] addr,
@@ -39,11 +40,19 @@ module jl_ram_sp #(
         reg we_q;
         reg [AW-1:0] addr_q;
 
-        // the enable is control state; the rest only matters under it
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            en_q <= 1'b0;
+            we_q <= 1'b0;
+          end else begin
+            en_q <= en;
+            we_q <= we;
+          end
+        end
+
+        // the address only matters under the enable
         always @(posedge clk) begin
-          en_q    <= en;
-          we_q    <= we;
-          addr_q  <= addr;
+          addr_q <= addr;
         end
 
         assign ram_en    = en_q;
@@ -75,6 +84,7 @@ module jl_ram_sp #(
           .IN_REG(IN_REG)
       ) u_tiles (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (en),
           .we   (we),
           .addr (addr),

@@ -9,6 +9,7 @@ module jl_ram_tiles #(
     parameter IN_REG = 0
 ) (
     input  wire             clk,
+    input  wire             rst_n,
     input  wire             en,
     input  wire             we,
     input  wire [   AW-1:0] addr,
@@ -44,8 +45,7 @@ module jl_ram_tiles #(
       // request is for that row. The copies are therefore not equal and
       // synthesis keeps them apart, and the pins of idle rows stay still. The
       // write data reaches one macro per row and bit and comes in the cycle
-      // of the write. Row enables are not reset: the reset synchronizer holds
-      // the reset for two clock edges, which load them with the idle request.
+      // of the write.
       reg [ROWS-1:0] row_ce_q;
       reg [ROWS-1:0] row_we_q;
       reg [TILE_AW-1:0] row_addr_q[0:ROWS-1];
@@ -53,17 +53,30 @@ module jl_ram_tiles #(
       reg [PAD_W-1:0] rd_data;
       integer r;
 
-      always @(posedge clk) begin
-        for (r = 0; r < ROWS; r = r + 1) begin
-          row_ce_q[r] <= en && (row_sel == r[ROW_AW-1:0]);
-          if (en && (row_sel == r[ROW_AW-1:0])) begin
-            row_we_q[r]   <= we;
-            row_addr_q[r] <= addr[TILE_AW-1:0];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_ce_q <= {ROWS{1'b0}};
+          row_we_q <= {ROWS{1'b0}};
+          row_rd_q <= {ROWS{1'b0}};
+        end else begin
+          for (r = 0; r < ROWS; r = r + 1) begin
+            row_ce_q[r] <= en && (row_sel == r[ROW_AW-1:0]);
+            if (en && (row_sel == r[ROW_AW-1:0])) begin
+              row_we_q[r] <= we;
+            end
+          end
+          // one-hot row of the last read, for an AND-OR output select
+          if ((row_ce_q & ~row_we_q) != {ROWS{1'b0}}) begin
+            row_rd_q <= row_ce_q & ~row_we_q;
           end
         end
-        // one-hot row of the last read, for an AND-OR output select
-        if ((row_ce_q & ~row_we_q) != {ROWS{1'b0}}) begin
-          row_rd_q <= row_ce_q & ~row_we_q;
+      end
+
+      always @(posedge clk) begin
+        for (r = 0; r < ROWS; r = r + 1) begin
+          if (en && (row_sel == r[ROW_AW-1:0])) begin
+            row_addr_q[r] <= addr[TILE_AW-1:0];
+          end
         end
       end
 
@@ -101,7 +114,7 @@ module jl_ram_tiles #(
       end
     end else begin : g_direct
       wire [TILE_AW-1:0] tile_addr = addr[TILE_AW-1:0];
-      reg [ROW_AW-1:0] row_sel_q;
+      reg  [ ROW_AW-1:0] row_sel_q;
 
       // output row select follows the read by one cycle
       always @(posedge clk) begin
