@@ -272,6 +272,11 @@ module tb;
   int src_pool_percent = 0;
   jl_route src_pool[$];
 
+  // one fixed request, every bit of the address the same each time
+  bit src_fixed = 0;
+  bit src_fixed_family = 0;
+  bit [127:0] src_fixed_address = '0;
+
   typedef struct {
     bit family;
     bit [127:0] address;
@@ -291,8 +296,11 @@ module tb;
     bit [63:0] key = random_bits64();
     int pick = $urandom_range(99);
     if (src_pool.size() > 0 && pick < src_pool_percent) begin
-      route = src_pool[$urandom_range(src_pool.size() - 1)];
-      if (route.family == family) return (route.prefix & length_mask(route.length)) | (key & ~length_mask(route.length));
+      for (int tries = 0; tries < 4; tries++) begin
+        route = src_pool[$urandom_range(src_pool.size() - 1)];
+        if (route.family == family)
+          return (route.prefix & length_mask(route.length)) | (key & ~length_mask(route.length));
+      end
     end
     if (pick < src_pool_percent + src_hit_percent) begin
       route = model.pick(family);
@@ -326,7 +334,8 @@ module tb;
         automatic bit family = src_family < 0 ? 1'($urandom) : 1'(src_family);
         automatic bit [63:0] key = random_key(family);
         if (src_top16_parity >= 0) key[48] = 1'(src_top16_parity);
-        s_lkp_tdata <= lookup_data(family, key_address(family, key), lookup_tag);
+        if (src_fixed) s_lkp_tdata <= {15'd0, src_fixed_family, lookup_tag, src_fixed_address};
+        else s_lkp_tdata <= lookup_data(family, key_address(family, key), lookup_tag);
         lkp_presented_id = -1;
         lkp_presenting = 1;
         lookup_tag++;

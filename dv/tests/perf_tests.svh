@@ -8,6 +8,8 @@
 `include "t_saturation.svh"
 `include "t_eq4_bound.svh"
 `include "t_fmt_check.svh"
+`include "t_latency.svh"
+`include "t_follower.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -22,6 +24,8 @@ task automatic run_extra_test(input string name, output bit found);
     "t_parity": t_parity();
     "t_saturation": t_saturation();
     "t_eq4_bound": t_eq4_bound();
+    "t_latency": t_latency();
+    "t_follower": t_follower();
     default: found = 0;
   endcase
 endtask

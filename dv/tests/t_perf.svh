@@ -151,69 +151,134 @@ task automatic t_perf_lookup();
     tb_fail($sformatf("probe statistic %0d, the table gives %0d", probes, candidate_probes));
 endtask
 
-// Commands run beside the lookups: inserts from the histogram, extra short
-// inserts so that index walks run, deletes of installed routes and modifies.
+// Commands run beside the lookups: long inserts from the histogram, short
+// inserts of /8 to /16 whose index ranges are rewritten, deletes and modifies
+// of both, with recent routes kept as lookup targets.
 bit churn_on = 0;
 int churn_done = 0;
+int churn_short = 0;
+jl_route churn_recent[$];
+jl_route churn_short_routes[$];
+
+function automatic void churn_remember(bit family, int length, bit [63:0] prefix);
+  jl_route route = new(family, length, prefix);
+  churn_recent.push_back(route);
+  if (churn_recent.size() > 24) void'(churn_recent.pop_front());
+  src_pool = churn_recent;
+endfunction
 
 task automatic churn_commands(input int window);
   int id;
   bit family;
   int length;
   bit [63:0] prefix;
+  bit [19:0] old;
   jl_route route;
   while (churn_on) begin
     int pick = $urandom_range(99);
     route = model.pick();
-    if (route == null || pick < 35) begin
-      if (new_route(family, length, prefix)) post_cmd(OP_INSERT, family, length, prefix, random_next_hop(), id);
-    end else if (pick < 50) begin
-      if (new_route(family, length, prefix, 8, 16)) post_cmd(OP_INSERT, family, length, prefix, random_next_hop(), id);
-    end else if (pick < 85)
+    if (route == null || pick < 30) begin
+      if (new_route(family, length, prefix, 17, 64)) begin
+        post_cmd(OP_INSERT, family, length, prefix, random_next_hop(), id);
+        churn_remember(family, length, prefix);
+      end
+    end else if (pick < 45) begin
+      if (new_route(family, length, prefix, 8, 16)) begin
+        post_cmd(OP_INSERT, family, length, prefix, random_next_hop(), id);
+        churn_remember(family, length, prefix);
+        route = new(family, length, prefix);
+        churn_short_routes.push_back(route);
+        churn_short++;
+      end
+    end else if (pick < 60 && churn_short_routes.size() > 0) begin
+      // a short route inserted earlier, deleted or modified
+      int at = $urandom_range(churn_short_routes.size() - 1);
+      route = churn_short_routes[at];
+      if (pick < 53) begin
+        post_cmd(OP_DELETE, route.family, route.length, route.prefix, 0, id);
+        churn_short_routes.delete(at);
+      end else post_cmd(OP_MODIFY, route.family, route.length, route.prefix, random_next_hop(), id);
+      churn_remember(route.family, route.length, route.prefix);
+      churn_short++;
+    end else if (pick < 85) begin
       post_cmd(OP_DELETE, route.family, route.length, route.prefix, 0, id);
-    else
+      churn_remember(route.family, route.length, route.prefix);
+    end else begin
       post_cmd(OP_MODIFY, route.family, route.length, route.prefix, random_next_hop(), id);
+      churn_remember(route.family, route.length, route.prefix);
+    end
     churn_done++;
     while (churn_on && cmd_q.size() + sb.pending.size() >= window) @(posedge clk);
   end
 endtask
 
+// the engine's share of the window as the command and status ports show it
+bit busy_on = 0;
+longint busy_window, busy_cycles, busy_starved;
+
+always @(posedge clk)
+  if (busy_on) begin
+    busy_window++;
+    if (sb.pending.size() > 0) busy_cycles++;
+    if (cmd_q.size() == 0 && !cmd_presenting) busy_starved++;
+  end
+
 task automatic t_perf_update();
   int offered = table_entries();
   int count = 200_000;
   int hit_percent = 85;
-  real rate;
+  int target_percent = 70;
+  real rate, busy;
   longint cycles;
-  bit [31:0] held, statuses_ok, full, inserts, deletes;
-  int start_done;
+  bit [31:0] held, statuses_ok, full, inserts, deletes, modifies;
+  int start_done, start_short;
 
   void'($value$plusargs("ROUTES=%d", offered));
   void'($value$plusargs("LOOKUPS=%d", count));
+  void'($value$plusargs("TARGET=%d", target_percent));
   perf_setup(offered);
   sb.allow_table_full = 1;
 
-  // commands start first so the engine is busy for the whole window
+  // most lookups go under the routes of the latest commands
+  src_pool_percent = target_percent;
+  hit_percent = 100 - target_percent - 5;
+
+  // commands start first so the queue is full for the whole window
   churn_on = 1;
   fork
-    churn_commands(4);
+    churn_commands(8);
   join_none
   repeat (2000) @(posedge clk);
   stat_clear();
   start_done = churn_done;
+  start_short = churn_short;
+  busy_window = 0;
+  busy_cycles = 0;
+  busy_starved = 0;
+  busy_on = 1;
   run_lookups(count, hit_percent, rate, cycles);
-  churn_on = 0;
-  wait_cmds();
-  drain();
-
+  busy_on = 0;
   stat_read('h28, held);
   stat_read('h38, inserts);
   stat_read('h3C, deletes);
+  stat_read('h40, modifies);
   stat_read('h48, statuses_ok);
   stat_read('h54, full);
+  churn_on = 0;
+  wait_cmds();
+  drain();
+  src_pool.delete();
+  src_pool_percent = 0;
+
+  busy = busy_window ? real'(busy_cycles) / real'(busy_window) : 0.0;
   $display("perf: table load %0.4f at the start, %0d routes at the end", u_backdoor.table_load(), model.size());
-  $display("perf: %0d lookups in %0d cycles beside %0d commands (%0d inserts, %0d deletes, %0d OK, %0d TABLE_FULL), intake held %0d cycles",
-           count, cycles, churn_done - start_done, inserts, deletes, statuses_ok, full, held);
-  $display("perf: %0d cycles per command on average", cycles / (churn_done - start_done + 1));
+  $display("perf: %0d lookups in %0d cycles beside %0d commands (%0d of /16 or shorter; %0d inserts, %0d deletes, %0d modifies, %0d OK, %0d TABLE_FULL)",
+           count, cycles, churn_done - start_done, churn_short - start_short, inserts, deletes, modifies,
+           statuses_ok, full);
+  $display("perf: %0d%% of lookups under the routes of the latest commands", target_percent);
+  $display("perf: engine busy %0d of %0d cycles (%0.4f), command queue empty %0d cycles, intake held %0d cycles (%0.4f)",
+           busy_cycles, busy_window, busy, busy_starved, held, real'(held) / real'(cycles));
   if (churn_done - start_done < 10) tb_fail("the engine was not kept busy");
+  if (busy_starved > 0) tb_fail($sformatf("the command queue ran empty for %0d cycles", busy_starved));
   report_target("lookups per cycle with updates", rate, 0.93, 0);
 endtask
