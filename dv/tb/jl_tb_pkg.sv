@@ -396,6 +396,8 @@ package jl_tb_pkg;
     bit auto_model = 1;
     bit allow_error = 0;
     bit allow_table_full = 0;
+    // {family, /16} where an error response is allowed when allow_error is 0
+    bit error_region[bit [16:0]];
 
     int errors;
     int max_reports = 20;
@@ -583,7 +585,8 @@ package jl_tb_pkg;
 
       if (error) begin
         n_error++;
-        if (!allow_error) fail($sformatf("tag %04h: error response %012h", tag, rsp));
+        if (!allow_error && !error_region.exists({rec.family, rec.key[63:48]}))
+          fail($sformatf("tag %04h: error response %012h", tag, rsp));
         if (match || !dflt || length != 0 || (next_hop != rec.default_nh && next_hop != default_now[family]))
           fail($sformatf("tag %04h: malformed error response %012h", tag, rsp));
         return;

@@ -272,6 +272,12 @@ module tb;
   int src_pool_percent = 0;
   jl_route src_pool[$];
 
+  // bursts at the offered rate, then a quiet stretch; 0 cycles on means no bursts
+  int src_burst_on = 0;
+  int src_burst_off = 0;
+  int src_burst_phase = 0;
+  bit src_quiet = 0;
+
   // one fixed request, every bit of the address the same each time
   bit src_fixed = 0;
   bit src_fixed_family = 0;
@@ -323,6 +329,11 @@ module tb;
     end
     if (!rst_n && s_lkp_tready) tb_fail("s_lkp_tready high in reset");
 
+    if (src_burst_on > 0) begin
+      src_burst_phase = (src_burst_phase + 1) % (src_burst_on + src_burst_off);
+      src_quiet = src_burst_phase >= src_burst_on;
+    end else src_quiet = 0;
+
     if (!lkp_presenting) begin
       if (directed_q.size() > 0) begin
         automatic lookup_req_t req = directed_q.pop_front();
@@ -330,7 +341,7 @@ module tb;
         lkp_presented_id = req.id;
         lkp_presenting = 1;
         lookup_tag++;
-      end else if (src_on && int'($urandom_range(99)) >= src_gap_percent) begin
+      end else if (src_on && !src_quiet && int'($urandom_range(99)) >= src_gap_percent) begin
         automatic bit family = src_family < 0 ? 1'($urandom) : 1'(src_family);
         automatic bit [63:0] key = random_key(family);
         if (src_top16_parity >= 0) key[48] = 1'(src_top16_parity);
@@ -655,6 +666,13 @@ module tb;
     src_on = 1;
   endtask
 
+  // full-rate bursts of `on` cycles in every `on + off`, 0 for a steady source
+  task automatic lookup_bursts(input int on, input int off);
+    src_burst_on = on;
+    src_burst_off = off;
+    src_burst_phase = 0;
+  endtask
+
   task automatic stop_lookups();
     src_on = 0;
     @(posedge clk);
@@ -791,6 +809,8 @@ module tb;
     if ($value$plusargs("MEM_STALL=%d", value)) u_mem.stall_percent = value;
     if ($test$plusargs("MEM_FIXED_LATENCY")) u_mem.fixed_latency = 1;
     if ($test$plusargs("MEM_RANDOM_FILL")) u_mem.random_fill = 1;
+    if ($value$plusargs("BURST_ON=%d", value)) src_burst_on = value;
+    if ($value$plusargs("BURST_OFF=%d", value)) src_burst_off = value;
     sb.bucket_aw = HT_BUCKET_AW;
     gen.set_range(0, 17, 32, 1);
     gen.set_range(1, 17, 64, 1);

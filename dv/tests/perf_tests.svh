@@ -10,6 +10,7 @@
 `include "t_fmt_check.svh"
 `include "t_latency.svh"
 `include "t_follower.svh"
+`include "t_idx_repair.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -26,6 +27,7 @@ task automatic run_extra_test(input string name, output bit found);
     "t_eq4_bound": t_eq4_bound();
     "t_latency": t_latency();
     "t_follower": t_follower();
+    "t_idx_repair": t_idx_repair();
     default: found = 0;
   endcase
 endtask

@@ -1,7 +1,8 @@
 // unloaded latency by number of probes, against the figures of the Performance section
 
-// Performance section: one probe within 14 cycles of acceptance, each further
-// probe within 4 more
+// Performance section: no probe 10 cycles, one probe 14, each further probe
+// at most 4 more
+localparam int LATENCY_NO_PROBE = 10;
 localparam int LATENCY_ONE_PROBE = 14;
 localparam int LATENCY_PER_PROBE = 4;
 
@@ -76,7 +77,7 @@ task automatic latency_case(input string what, input bit family, input bit [63:0
   int latency, probes, no_probe, limit;
   bit [47:0] rsp;
   timed_lookup(family, key, latency, rsp, probes, no_probe);
-  limit = want_probes == 0 ? LATENCY_ONE_PROBE : LATENCY_ONE_PROBE + LATENCY_PER_PROBE * (want_probes - 1);
+  limit = want_probes == 0 ? LATENCY_NO_PROBE : LATENCY_ONE_PROBE + LATENCY_PER_PROBE * (want_probes - 1);
   $display("latency: IPv%0d %s: %0d probes, %0d cycles (figure %0d)", family ? 6 : 4, what, probes, latency,
            limit);
   if (probes != want_probes || no_probe != (want_probes == 0))

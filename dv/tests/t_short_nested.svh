@@ -3,7 +3,10 @@
 task automatic t_short_nested();
   jl_route set[$];
   int rounds = 2;
+  int only_round = -1;
   void'($value$plusargs("ROUNDS=%d", rounds));
+  // one round per run when +ROUND is given, so rounds can run side by side
+  void'($value$plusargs("ROUND=%d", only_round));
   init_table(1);
 
   for (int round = 0; round < rounds; round++) begin
@@ -12,6 +15,7 @@ task automatic t_short_nested();
     jl_route route;
     int order[$];
     int id;
+    if (only_round >= 0 && round != only_round) continue;
 
     // /0, /2, /4 and its sibling, /8, a /16 under the /8, a long route below
     set.delete();

@@ -3,7 +3,10 @@
 task automatic t_zero_route();
   int id, status;
   int rounds = 1;
+  int first_family = 0, last_family = 1;
   void'($value$plusargs("ROUNDS=%d", rounds));
+  // one family per run when +FAMILY is given, so the two can run side by side
+  if ($value$plusargs("FAMILY=%d", first_family)) last_family = first_family;
   init_table(1);
 
   // some routes for the /0 to sit under
@@ -18,7 +21,7 @@ task automatic t_zero_route();
   fill_routes(150);
 
   for (int round = 0; round < rounds; round++)
-    for (int family = 0; family < 2; family++) begin
+    for (int family = first_family; family <= last_family; family++) begin
       start_lookups(0, 40);
       repeat (100) @(posedge clk);
       send_cmd(OP_INSERT, family[0], 0, 0, 20'h0F000 + round * 2 + family, status);
