@@ -36,7 +36,9 @@ Environment
        acceptance and its response
    * - lookup source and sink
      - ``dv/tb/jl_tb_top.sv``
-     - full rate or random gaps, random response backpressure
+     - full rate, random gaps, full-rate bursts with quiet stretches
+       (``+BURST_ON``, ``+BURST_OFF`` in cycles) or one fixed request
+       repeated; random response backpressure
    * - control-plane host
      - ``dv/tb/jl_tb_top.sv``
      - AXI4-Lite accesses, commands and statuses
@@ -52,7 +54,8 @@ Environment
 A lookup may overlap a command, so its allowed answers are those of every
 table version from the last status seen before its acceptance to the last
 command accepted before its response. An error response is accepted only in
-tests that inject uncorrectable errors.
+tests that inject uncorrectable errors, and there only where the test
+allows it (the whole test, or the /16s whose index entries it broke).
 
 Tests
 -----
@@ -96,14 +99,14 @@ which takes hours in simulation and is not part of CI. A test named in
      - design review R1: insert a longer route then delete a shorter one on
        one /16 under lookups to it
    * - t_zero_route
-     - a /0 route inserted and deleted in each family under traffic (65,536
-       index rewrites each way)
+     - a /0 route inserted, modified and deleted under traffic (65,536
+       index rewrites each way), one family per line of the test list
    * - t_walk_rate
      - lookups per cycle while a walk runs with every lookup on the index
        RAM that the walk needs, against 0.93
    * - t_short_nested
      - nested short routes in random orders, covering routes including /0
-       and none
+       and none, one round (family) per line of the test list
    * - t_cnt_error
      - counter memory errors on reads and writes of inserts and deletes
    * - t_reset
@@ -119,8 +122,34 @@ which takes hours in simulation and is not part of CI. A test named in
        and every filter bit with a nonzero counter is set
    * - t_fmt_check
      - the testbench's H3 and SECDED agree with the block
-   * - t_perf_lookup, t_perf_update
+   * - t_perf_lookup
      - lookup rate, probes per matching lookup and latency at full load
+   * - t_perf_update
+     - lookup rate at full load against 0.93 while the command queue is
+       never empty: long inserts, short inserts, deletes and modifies whose
+       index ranges are rewritten, with 70% of lookups under the routes of
+       the latest commands. It prints the engine's busy share (cycles from a
+       command's acceptance to its status) and the held cycles (0x128)
+   * - t_latency
+     - unloaded latency of single lookups with no probe and with one, two
+       and three probes, the longer lengths made filter-positive through the
+       backdoor, against the figures of the Performance section; the
+       statistics must count the expected probes
+   * - t_follower
+     - one address looked up every cycle while inserts, deletes and
+       modifies of its covering routes and of neighbours at the same lengths
+       land between consecutive lookups, first keeping the /16's mask and
+       then changing it; the rate of that stream with no command, against
+       0.99
+   * - t_idx_repair
+     - double-bit errors in index entries of /16s with short routes, long
+       routes, both, and only a covering /8. The rewrite time against the
+       bound of Index entry repair with no command running, then repairs
+       while commands run, then count reads that fail by address (the entry
+       stays bad and is retried) and a single failed read by count. Every
+       rebuilt entry must equal the one the model implies. With commands
+       running the specification gives no bound, and the test allows
+       10,000 cycles for four entries
    * - t_insert_rate, t_insert_fail
      - inserts per cycle with a 100-cycle memory, load at the first failed
        insert

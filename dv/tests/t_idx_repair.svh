@@ -185,18 +185,22 @@ task automatic repair_timed(input bit family);
   watch_written_at = -1;
   idx_break(family, top, watch_word);
   watch_on = 1;
-  for (int wait_cycles = 0; watch_written_at < 0 && wait_cycles < 50_000; wait_cycles++) @(posedge clk);
+  bound = repair_time(family, 24, 18 + 16, 16);
+  for (int wait_cycles = 0; watch_written_at < 0 && wait_cycles < 8 * bound; wait_cycles++) @(posedge clk);
   watch_on = 0;
   stop_lookups();
   drain();
 
   // full lookup traffic: W at most 18 + WRITE_SHARE, B at most 16
-  bound = repair_time(family, read_latency_max, 18 + 16, 16);
+  if (read_latency_max > 0) bound = repair_time(family, read_latency_max, 18 + 16, 16);
   taken = first_error_at.exists({family, top}) ? int'(watch_written_at - first_error_at[{family, top}]) : -1;
   stat_read('h90, rebuilt);
   $display("repair: v%0d /16 %04h rewritten %0d cycles after its first error response, bound %0d (memory latency %0d), %0d entries rebuilt",
            family ? 6 : 4, top, taken, bound, read_latency_max, rebuilt);
-  if (taken < 0) tb_fail($sformatf("v%0d /16 %04h: no error response before the rewrite", family ? 6 : 4, top));
+  if (watch_written_at < 0)
+    tb_fail($sformatf("v%0d /16 %04h not rewritten within %0d cycles of the break", family ? 6 : 4, top, 8 * bound));
+  else if (!first_error_at.exists({family, top}))
+    tb_fail($sformatf("v%0d /16 %04h: no error response before the rewrite", family ? 6 : 4, top));
   else if (taken > bound)
     tb_fail($sformatf("v%0d /16 %04h rewritten %0d cycles after its first error response, bound %0d", family ? 6 : 4,
                       top, taken, bound));
@@ -233,17 +237,20 @@ task automatic repair_busy(input bit family, input int limit);
     idx_break(family, tops[i], word);
     repeat ($urandom_range(0, 40)) @(posedge clk);
   end
-  foreach (tops[i]) begin
-    wait_clean(family, tops[i], limit, cycles);
-    if (cycles < 0)
-      tb_fail($sformatf("v%0d /16 %04h still bad %0d cycles into the commands", family ? 6 : 4, tops[i], limit));
-    else if (cycles > worst) worst = cycles;
+  begin
+    longint start = cycle;
+    foreach (tops[i]) begin
+      wait_clean(family, tops[i], limit - int'(cycle - start), cycles);
+      if (cycles < 0)
+        tb_fail($sformatf("v%0d /16 %04h still bad %0d cycles into the commands", family ? 6 : 4, tops[i], limit));
+    end
+    worst = int'(cycle - start);
   end
   repair_churn_on = 0;
   wait_cmds();
   stop_lookups();
   drain();
-  $display("repair: v%0d, four entries broken under commands, all clean within %0d cycles", family ? 6 : 4, worst);
+  $display("repair: v%0d, four entries broken under commands, %0d cycles until the last read clean or the limit", family ? 6 : 4, worst);
   check_tops(family, tops, "repair under commands");
 endtask
 
@@ -310,7 +317,7 @@ task automatic repair_read_error(input bit family, input bit by_count);
 endtask
 
 task automatic t_idx_repair();
-  int busy_limit = 20_000;
+  int busy_limit = 10_000;
   void'($value$plusargs("BUSY_LIMIT=%d", busy_limit));
   init_table(1);
   csr_write(R_DEFAULT_NH_V4, 32'h0000_0E44);
