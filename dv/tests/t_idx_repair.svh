@@ -193,7 +193,8 @@ task automatic repair_timed(input bit family);
 
   // full lookup traffic: W at most 18 + WRITE_SHARE, B at most 16
   if (read_latency_max > 0) bound = repair_time(family, read_latency_max, 18 + 16, 16);
-  taken = first_error_at.exists({family, top}) ? int'(watch_written_at - first_error_at[{family, top}]) : -1;
+  taken = first_error_at.exists({family, top}) && watch_written_at >= 0 ?
+      int'(watch_written_at - first_error_at[{family, top}]) : -1;
   stat_read('h90, rebuilt);
   $display("repair: v%0d /16 %04h rewritten %0d cycles after its first error response, bound %0d (memory latency %0d), %0d entries rebuilt",
            family ? 6 : 4, top, taken, bound, read_latency_max, rebuilt);
