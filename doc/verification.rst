@@ -169,8 +169,8 @@ Simulation time follows the number of lookups in flight, at roughly two
 milliseconds of one core per lookup, while idle cycles cost little. The
 long tests therefore offer their lookups in full-rate bursts with quiet
 stretches between them (``+BURST_ON`` and ``+BURST_OFF`` in the test list):
-256 cycles in every 1,024 for the /0, nested short and invariant tests, and
-half the cycles for the churn tests. Walks and commands still meet
+256 cycles in every 1,024 for the /0, nested short, invariant and churn
+tests. Walks and commands still meet
 back-to-back lookups inside every burst. The /0 and nested short tests also
 run one family or one round per line of the test list, so that the runner
 starts them side by side, and they run at reduced hash-table and filter
