@@ -666,13 +666,6 @@ module tb;
     src_on = 1;
   endtask
 
-  // full-rate bursts of `on` cycles in every `on + off`, 0 for a steady source
-  task automatic lookup_bursts(input int on, input int off);
-    src_burst_on = on;
-    src_burst_off = off;
-    src_burst_phase = 0;
-  endtask
-
   task automatic stop_lookups();
     src_on = 0;
     @(posedge clk);
