@@ -12,7 +12,7 @@ task automatic t_regs();
   bit [31:0] value, expected;
   bit [1:0] resp;
   bit [11:0] unmapped[$] = '{12'h034, 12'h038, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h07C, 12'h084,
-                             12'h0FC, 12'h190, 12'h200, 12'h7F0, 12'hFFC};
+                             12'h0FC, 12'h194, 12'h200, 12'h7F0, 12'hFFC};
   jl_tb_fmt_pkg::seed_rows_t seeds = jl_tb_fmt_pkg::seed_default_rows();
   int status, id;
 
@@ -36,7 +36,7 @@ task automatic t_regs();
 
   // reset values
   foreach (regs[i]) csr_expect(regs[i].addr, regs[i].reset, {regs[i].name, " at reset"});
-  for (int a = 'h100; a <= 'h18C; a += 4) csr_expect(12'(a), 0, $sformatf("statistic %03h at reset", a));
+  for (int a = 'h100; a <= 'h190; a += 4) csr_expect(12'(a), 0, $sformatf("statistic %03h at reset", a));
 
   // access types: ones, zeros, a pattern, then the reset value back
   foreach (regs[i]) begin
@@ -47,6 +47,8 @@ task automatic t_regs();
       csr_write_resp(regs[i].addr, patterns[p], 4'hF, resp);
       if (resp != 0) tb_fail($sformatf("write of %s: response %0d", regs[i].name, resp));
       expected = regs[i].writable ? (patterns[p] & regs[i].writable) : regs[i].reset;
+      // a pool above the largest the 1,024-cycle bound allows is stored as that
+      if (regs[i].addr == R_PROBE_POOL && expected > 512) expected = 512;
       csr_expect(regs[i].addr, expected, $sformatf("%s after writing %08h", regs[i].name, patterns[p]));
     end
     csr_write(regs[i].addr, regs[i].reset);
