@@ -113,10 +113,22 @@ mutants:
 formal:
 	bash formal/run.sh
 
-# not built yet
+# line, branch and cover point coverage in Verilator
+COVERAGE_JOBS ?= 4
+COVERAGE_BUILDS ?= 2
+COVERAGE_TIMEOUT ?= 900
+COVERAGE_LINE_BAR := 90
+COVERAGE_BRANCH_BAR := 90
+COVERAGE_VERILATOR_FLAGS := -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+  --output-split 20000 --output-split-cfuncs 2000
+COVERAGE_CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 coverage:
-	@echo "$@: not built yet" >&2
-	@exit 1
+	mkdir -p $(BUILD)/coverage
+	$(PYTHON) scripts/coverage.py --out $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
+	  --build-parallel $(COVERAGE_BUILDS) --timeout $(COVERAGE_TIMEOUT) \
+	  --line-bar $(COVERAGE_LINE_BAR) --branch-bar $(COVERAGE_BRANCH_BAR) \
+	  --verilator-flags '$(COVERAGE_VERILATOR_FLAGS)' --cxx-flags '$(COVERAGE_CXX_FLAGS)'
 
 tool-versions:
 	$(TOOL_VERSIONS)

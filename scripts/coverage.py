@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+"""Build the testbenches with coverage, run them, merge and check the figures."""
+
+import argparse
+import glob
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+RUNS = "dv/coverage/runs.txt"
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+CONFIG = "dv/coverage/verilator.vlt"
+COMPILE_MK = "dv/coverage/verilated.mk"
+COVER_FILES = "rtl/sva/jl_cov_*.sv"
+TOP_LISTS = ["rtl/jl.f", "rtl/jl_sva.f", "dv/tb/tb.f"]
+MEASURED = re.compile(r"^rtl/[^/]+\.v$")
+
+
+def read_lines(path):
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip()
+            if text:
+                yield number, text
+
+
+def sh(command, log, cwd=None, timeout=None):
+    with open(log, "a") as out:
+        out.write(f"# {' '.join(shlex.quote(c) for c in command)}\n")
+        out.flush()
+        try:
+            return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write("TIMEOUT\n")
+            return None
+
+
+# builds and runs
+
+class Build:
+    def __init__(self, name, lists, defines):
+        self.name = name
+        self.lists = lists
+        self.defines = defines
+        self.ok = False
+        self.seconds = 0.0
+
+
+class Run:
+    def __init__(self, name, build, plusargs, pass_text):
+        self.name = name
+        self.build = build
+        self.plusargs = plusargs
+        self.pass_text = pass_text
+        self.result = "NOT RUN"
+        self.seconds = 0.0
+
+
+def cover_files(lists):
+    """The cover modules whose bind target is among the listed RTL files."""
+    listed = set()
+    for path in lists:
+        for _, text in read_lines(path):
+            listed.add(os.path.basename(text))
+    chosen = []
+    for path in sorted(glob.glob(COVER_FILES)):
+        target = re.search(r"^bind\s+(\w+)", open(path).read(), re.M)
+        if target and f"{target.group(1)}.v" in listed:
+            chosen.append(path)
+    return chosen
+
+
+def collect(path, errors):
+    builds, runs = {}, []
+    for number, text in read_lines(path):
+        fields = text.split()
+        if fields[0] == "unit" and len(fields) == 2:
+            files = f"dv/unit/{fields[1]}/files.f"
+            if not os.path.isfile(files):
+                errors.append(f"{path}:{number}: no {files}")
+                continue
+            build = builds.setdefault(files, Build(f"unit_{fields[1]}", [files], []))
+            runs.append(Run(f"unit/{fields[1]}", build, [], "PASS"))
+        elif fields[0] == "top" and len(fields) >= 3 and fields[2].isdigit():
+            test, seed, args = fields[1], fields[2], fields[3:]
+            defines = sorted(a for a in args if a.startswith("+define+"))
+            plusargs = [a for a in args if not a.startswith("+define+")]
+            key = "top " + " ".join(defines)
+            name = "top" + "".join("_" + d.split("=")[-1] for d in defines)
+            build = builds.setdefault(key, Build(name, TOP_LISTS, defines))
+            runs.append(Run(f"{test} seed={seed}", build,
+                            [f"+TEST={test}", f"+verilator+seed+{seed}"] + plusargs, "TEST PASSED"))
+        else:
+            errors.append(f"{path}:{number}: expected 'unit NAME' or 'top TEST SEED plusargs...'")
+    return list(builds.values()), runs
+
+
+def make_build(build, out, jobs, verilator_flags, cxx_flags):
+    folder = os.path.join(out, build.name)
+    log = os.path.join(folder, "build.log")
+    os.makedirs(folder, exist_ok=True)
+    open(log, "w").close()
+    start = time.monotonic()
+    files = [a for path in build.lists for a in ("-f", path)]
+    files += cover_files(build.lists)
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
+               "--coverage-line", "--coverage-user", "--coverage-per-instance",
+               "--top-module", "tb", "--Mdir", os.path.join(folder, "obj"), "-o", "vtb",
+               "-j", str(jobs)] + shlex.split(verilator_flags) + [CONFIG] + files + build.defines
+    code = sh(command, log)
+    if code == 0:
+        code = sh(["make", "-j", str(jobs), "-f", os.path.abspath(COMPILE_MK), "VM_PREFIX=Vtb"]
+                  + shlex.split(cxx_flags), log, cwd=os.path.join(folder, "obj"))
+    build.ok = code == 0
+    build.seconds = time.monotonic() - start
+
+
+def make_run(run, out, timeout):
+    folder = os.path.join(out, run.build.name)
+    stem = re.sub(r"[^\w.]+", "_", run.name)
+    log = os.path.join(folder, f"{stem}.log")
+    data = os.path.join(folder, f"{stem}.dat")
+    open(log, "w").close()
+    if not run.build.ok:
+        run.result = "FAIL(build)"
+        return
+    if os.path.exists(data):
+        os.remove(data)
+    start = time.monotonic()
+    code = sh([os.path.join(folder, "obj", "vtb")] + run.plusargs
+              + [f"+verilator+coverage+file+{data}"], log, timeout=timeout)
+    run.seconds = time.monotonic() - start
+    text = open(log, errors="replace").read()
+    if code is None:
+        run.result = "TIMEOUT"
+    elif code != 0 or run.pass_text not in text:
+        run.result = f"FAIL(exit {code})"
+    elif not os.path.isfile(data):
+        run.result = "FAIL(no coverage data)"
+    else:
+        run.result = "PASS"
+
+
+# coverage data
+
+def read_points(path):
+    """Yield (fields, count) for every point of a coverage data file."""
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+            if match:
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+                yield fields, int(match.group(2))
+
+
+def line_numbers(span, first):
+    numbers = set()
+    for part in (span or str(first)).split(","):
+        low, _, high = part.partition("-")
+        numbers.update(range(int(low), int(high or low) + 1))
+    return numbers
+
+
+def read_exclusions(errors):
+    exclusions = []
+    for number, text in read_lines(EXCLUSIONS):
+        match = re.match(r"^(\S+?):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+        if not match:
+            errors.append(f"{EXCLUSIONS}:{number}: expected 'file:first[-last] reason'")
+            continue
+        first = int(match.group(2))
+        exclusions.append({"where": f"{EXCLUSIONS}:{number}", "file": match.group(1),
+                           "lines": range(first, int(match.group(3) or first) + 1), "used": False})
+    return exclusions
+
+
+def excluded(exclusions, path, numbers):
+    for item in exclusions:
+        if item["file"] == path and any(n in item["lines"] for n in numbers):
+            item["used"] = True
+            return True
+    return False
+
+
+def summarize(merged, exclusions):
+    lines, branches, covers = {}, {}, {}
+    for fields, count in read_points(merged):
+        path, kind = fields.get("f", ""), fields.get("t", "")
+        if kind == "user":
+            module = fields.get("page", "").split("/")[-1]
+            local = re.sub(r"^.*\.u_cov_\w+\.", "", fields.get("h", ""))
+            local = local.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+            name = f"{module} {local}"
+            covers[name] = covers.get(name, 0) + count
+            continue
+        if not MEASURED.match(path):
+            continue
+        first = int(fields.get("l", 0))
+        if kind == "line":
+            for number in line_numbers(fields.get("S"), first):
+                if not excluded(exclusions, path, [number]):
+                    lines[(path, number)] = lines.get((path, number), 0) + count
+        elif kind == "branch":
+            if not excluded(exclusions, path, [first]):
+                key = (path, first, fields.get("n"), fields.get("o"))
+                branches[key] = branches.get(key, 0) + count
+    return lines, branches, covers
+
+
+def percent(points):
+    hit = sum(1 for count in points.values() if count > 0)
+    return hit, len(points), 100.0 * hit / len(points) if points else None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--runs", default=RUNS, help="list of runs")
+    parser.add_argument("--jobs", type=int, default=4, help="runs at once, and compile jobs per build")
+    parser.add_argument("--build-parallel", type=int, default=2, help="builds at once")
+    parser.add_argument("--timeout", type=float, required=True, help="seconds per run")
+    parser.add_argument("--verilator-flags", default="")
+    parser.add_argument("--cxx-flags", default="")
+    parser.add_argument("--line-bar", type=float, required=True)
+    parser.add_argument("--branch-bar", type=float, required=True)
+    args = parser.parse_args()
+
+    errors = []
+    builds, runs = collect(args.runs, errors)
+    exclusions = read_exclusions(errors)
+    os.makedirs(args.out, exist_ok=True)
+    start = time.monotonic()
+
+    with ThreadPoolExecutor(max_workers=args.build_parallel) as pool:
+        list(pool.map(lambda b: make_build(b, args.out, args.jobs, args.verilator_flags,
+                                           args.cxx_flags), builds))
+    for build in builds:
+        print(f"build {build.name}: {'ok' if build.ok else 'FAILED'} in {build.seconds:.0f} s", flush=True)
+        if not build.ok:
+            errors.append(f"build {build.name} failed ({args.out}/{build.name}/build.log)")
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(lambda r: make_run(r, args.out, args.timeout), runs))
+    for run in runs:
+        print(f"run {run.name}: {run.result} in {run.seconds:.0f} s")
+        if run.result != "PASS":
+            errors.append(f"run {run.name}: {run.result}")
+
+    data = sorted(glob.glob(os.path.join(args.out, "*", "*.dat")))
+    merged = os.path.join(args.out, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    if not data or sh(["verilator_coverage", "--write", merged] + data,
+                      os.path.join(args.out, "merge.log")) != 0 or not os.path.isfile(merged):
+        errors.append("no merged coverage data")
+        lines, branches, covers = {}, {}, {}
+    else:
+        sh(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
+            "--annotate-points", merged], os.path.join(args.out, "merge.log"))
+        lines, branches, covers = summarize(merged, exclusions)
+
+    # report
+    report = []
+    for label, points, bar in (("lines", lines, args.line_bar), ("branches", branches, args.branch_bar)):
+        hit, total, value = percent(points)
+        if value is None:
+            report.append(f"{label}: no points")
+            errors.append(f"no {label} measured")
+            continue
+        report.append(f"{label}: {hit}/{total} = {value:.1f}% (bar {bar:.0f}%)")
+        if value < bar:
+            errors.append(f"{label} {value:.1f}% below {bar:.0f}%")
+    by_file = {}
+    for (path, _), count in lines.items():
+        entry = by_file.setdefault(path, [0, 0])
+        entry[0] += count > 0
+        entry[1] += 1
+    for path, (hit, total) in sorted(by_file.items()):
+        report.append(f"  {path}: lines {hit}/{total} = {100.0 * hit / total:.1f}%")
+    report.append("cover points:")
+    if not covers:
+        errors.append("no cover points in the merged data")
+    for name, count in sorted(covers.items()):
+        report.append(f"  {name}: {count}")
+        if count == 0:
+            errors.append(f"cover point never hit: {name}")
+    for item in exclusions:
+        if not item["used"]:
+            errors.append(f"{item['where']}: exclusion matches no point")
+    report.append(f"wall time {time.monotonic() - start:.0f} s")
+    text = "\n".join(report) + "\n"
+    with open(os.path.join(args.out, "report.txt"), "w") as handle:
+        handle.write(text)
+        handle.writelines(f"ERROR: {e}\n" for e in errors)
+    print(text, end="")
+    for error in errors:
+        print(f"ERROR: {error}", file=sys.stderr)
+    print(f"coverage: {'FAIL' if errors else 'PASS'}")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
