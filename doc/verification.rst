@@ -143,10 +143,75 @@ table is 524,288 generated routes offered to the hash table through the
 testbench's table builder, with every placeable route kept and the load
 printed. Lookups go 85% to addresses under installed routes.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` in
+Verilator, with assertions on and every bound checker in the build. The
+runs are listed in ``dv/coverage/runs.txt``: every unit testbench, and
+top-level tests at reduced table sizes (``JL_TB_HT_BUCKET_AW`` 5,
+``JL_TB_BF_WORD_AW`` 5). The sizes change only the depth of the RAMs and the
+width of their addresses, so the lines and branches are those of the full
+block. Each file list, and each set of ``+define+`` values at the top level,
+is built once, and the tests of that build are chosen by plusargs. The
+counts of all runs are merged, and the figures cover the design files
+``rtl/*.v`` only. The checkers in ``rtl/sva/`` and the testbench are not
+instrumented.
+
+``scripts/coverage.py`` fails the target when a build or a run fails, when
+lines or branches are below 90%, or when a cover point was never hit. Lines
+and branches that are left out are listed in ``dv/coverage/exclusions.txt``,
+each with its reason, and an entry that matches nothing is an error too.
+The report is ``build/coverage/report.txt``, with the source annotated with
+counts in ``build/coverage/annotated/``.
+
+Verilator compiles the model in pieces (``--output-split``) with low
+optimisation. The testbench's main process is a single coroutine of about
+20 MB of C++, which is compiled without optimisation by
+``dv/coverage/verilated.mk``, since optimising it alone took longer than
+the rest of the build.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties sit in bound modules ``rtl/sva/jl_cov_*.sv``, which
+only the coverage build reads. Cover points inside a generate loop are
+counted per instance (``--coverage-per-instance``), and the line and branch
+counts of the instances of one module are added up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - module, signals
+   * - status code 0 to 6 returned
+     - ``jl_cov_top``: ``m_sts`` handshake and bits 19:16
+   * - reset asserted with a port busy, for each of the 14 valid signals
+     - ``jl_cov_top``: valid at the last edge before ``rst_n`` is seen low
+   * - a walk takes a held cycle
+     - ``jl_cov_top``: ``idx_req_hold_req`` with ``req_idx_rd_valid`` low
+   * - bank queue full, for each of the 32 banks
+     - ``jl_cov_bf``: all eight entries of a bank occupied
+   * - a group read answering two or more queries
+     - ``jl_cov_bf``: read group at the RAM output
+   * - answers arriving at a full reassembly window
+     - ``jl_cov_bf``: window not ready with any answer valid
+   * - both probe lanes granted in one cycle
+     - ``jl_cov_prb`` on ``jl_prb_arb``
+   * - relocation found at depth 1, 2 and 3
+     - ``jl_cov_reloc`` on ``jl_upd_reloc``
+   * - a saturated counter decremented
+     - ``jl_cov_cnt`` on ``jl_upd_cnt``
+   * - error kinds 1 to 5 reported to the log
+     - ``jl_cov_log`` on ``jl_csr_log``
+
 Not yet in place
 ----------------
 
-Line and branch coverage, cover points and covergroups are not collected.
-The testbench builds in Verilator, but a full build with every test and
-checker does not compile there yet. Formal proofs are in ``formal/`` and
-cover a subset of units (formal/README.rst).
+The top-level testbench runs slowly in Verilator, at well under a thousand
+cycles a second, because the filter expander's candidate loop is evaluated
+every cycle as a rolled loop over wide vectors. A top-level test spends
+several hundred thousand cycles in initialisation alone, so ``make
+coverage`` runs only the few top-level tests listed above, and the full
+test list is not part of it. Formal proofs are in ``formal/`` and cover a
+subset of units (formal/README.rst).

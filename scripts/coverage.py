@@ -228,6 +228,8 @@ def main():
     parser.add_argument("--cxx-flags", default="")
     parser.add_argument("--line-bar", type=float, required=True)
     parser.add_argument("--branch-bar", type=float, required=True)
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge the data already in --out; runs are not checked")
     args = parser.parse_args()
 
     errors = []
@@ -236,9 +238,15 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     start = time.monotonic()
 
+    if args.report_only:
+        builds, runs = [], []
+        errors.append("report only: builds and runs not checked")
+
+    # the top-level builds take longest, so they start first
+    order = sorted(builds, key=lambda b: not b.name.startswith("top"))
     with ThreadPoolExecutor(max_workers=args.build_parallel) as pool:
         list(pool.map(lambda b: make_build(b, args.out, args.jobs, args.verilator_flags,
-                                           args.cxx_flags), builds))
+                                           args.cxx_flags), order))
     for build in builds:
         print(f"build {build.name}: {'ok' if build.ok else 'FAILED'} in {build.seconds:.0f} s", flush=True)
         if not build.ok:
