@@ -193,7 +193,7 @@ def summarize(merged, exclusions):
         path, kind = fields.get("f", ""), fields.get("t", "")
         if kind == "user":
             module = fields.get("page", "").split("/")[-1]
-            local = re.sub(r"^.*\.u_cov_\w+\.", "", fields.get("h", ""))
+            local = fields.get("h", "").split(".")[-1]
             local = local.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
             name = f"{module} {local}"
             covers[name] = covers.get(name, 0) + count
@@ -288,6 +288,15 @@ def main():
         entry = by_file.setdefault(path, [0, 0])
         entry[0] += count > 0
         entry[1] += 1
+    for _, path in read_lines(TOP_LISTS[0]):
+        if not MEASURED.match(path) or path in by_file:
+            continue
+        source = open(path).read()
+        if not re.search(r"\b(always|initial)\b", source):
+            report.append(f"  {path}: no procedural code, nothing to measure")
+        elif not excluded(exclusions, path, range(1, source.count("\n") + 2)):
+            report.append(f"  {path}: no points")
+            errors.append(f"{path}: not measured by any run")
     for path, (hit, total) in sorted(by_file.items()):
         report.append(f"  {path}: lines {hit}/{total} = {100.0 * hit / total:.1f}%")
     report.append("cover points:")
