@@ -205,13 +205,28 @@ counts of the instances of one module are added up.
    * - error kinds 1 to 5 reported to the log
      - ``jl_cov_log`` on ``jl_csr_log``
 
+Results
+~~~~~~~
+
+The last ``make coverage`` run, with ``t_walk_rate`` and ``t_insert_fail``
+run on the same build and merged after it, measured 1,376 of 1,382 lines
+(99.6%) and 795 of 804 branches (98.9%). The target still fails. Besides
+``t_kick_bound`` (below), these cover points were never hit: a full queue
+in any of the 32 banks, answers at a full reassembly window, status
+TABLE_FULL, and reset with a port busy for every port except ``s_lkp``,
+``m_rsp``, ``s_cmd`` and the AXI4-Lite read data. The builds took 1 to 9
+minutes for the units and 21 minutes at the top level on a shared, heavily
+loaded machine, and the whole target 29 minutes, well over the 10 minutes
+that CI allows.
+
 Not yet in place
 ----------------
 
-The top-level testbench runs slowly in Verilator, at well under a thousand
-cycles a second, because the filter expander's candidate loop is evaluated
-every cycle as a rolled loop over wide vectors. A top-level test spends
-several hundred thousand cycles in initialisation alone, so ``make
-coverage`` runs only the few top-level tests listed above, and the full
-test list is not part of it. Formal proofs are in ``formal/`` and cover a
-subset of units (formal/README.rst).
+``t_kick_bound`` stops in Verilator at its start with a region that does
+not converge (``DIDNOTCONVERGE``), so the coverage target fails until that
+is understood. The top-level model is slow in Verilator, about 500 to 1,000
+cycles a second, because the filter expander's candidate loop runs every
+cycle as a rolled loop over wide vectors. At the small table sizes a
+top-level test takes 40,000 to 130,000 cycles, but the full test list is
+still too slow for CI and is not part of ``make coverage``. Formal proofs
+are in ``formal/`` and cover a subset of units (formal/README.rst).
