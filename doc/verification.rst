@@ -208,12 +208,12 @@ counts of the instances of one module are added up.
 Results
 ~~~~~~~
 
-The last ``make coverage`` run, with ``t_walk_rate`` and ``t_insert_fail``
-run on the same build and merged after it, measured 1,376 of 1,382 lines
+The last ``make coverage`` run, with ``t_walk_rate``, ``t_insert_fail`` and
+``t_eq4_bound`` run on the same build and merged after it, measured 1,376 of 1,382 lines
 (99.6%) and 795 of 804 branches (98.9%). The target still fails. Besides
-``t_kick_bound`` (below), these cover points were never hit: a full queue
-in any of the 32 banks, answers at a full reassembly window, status
-TABLE_FULL, and reset with a port busy for every port except ``s_lkp``,
+``t_kick_bound`` and ``t_eq4_bound`` (below), these cover points were never
+hit: a full queue in any of the 32 banks, answers at a full reassembly
+window, and reset with a port busy for every port except ``s_lkp``,
 ``m_rsp``, ``s_cmd`` and the AXI4-Lite read data. The builds took 1 to 9
 minutes for the units and 21 minutes at the top level on a shared, heavily
 loaded machine, and the whole target 29 minutes, well over the 10 minutes
@@ -222,9 +222,9 @@ that CI allows.
 Not yet in place
 ----------------
 
-``t_kick_bound`` stops in Verilator at its start with a region that does
-not converge (``DIDNOTCONVERGE``), so the coverage target fails until that
-is understood. The top-level model is slow in Verilator, about 500 to 1,000
+``t_kick_bound`` and ``t_eq4_bound`` stop in Verilator early with a region
+that does not converge (``DIDNOTCONVERGE``), so the coverage target fails
+until that is understood. The top-level model is slow in Verilator, about 500 to 1,000
 cycles a second, because the filter expander's candidate loop runs every
 cycle as a rolled loop over wide vectors. At the small table sizes a
 top-level test takes 40,000 to 130,000 cycles, but the full test list is
