@@ -105,6 +105,7 @@ module tb;
   logic err_valid[4];
   logic [63:0] err_rec[4];
   logic idx_drop, prb_drop;
+  logic [5:0] bf_drops;
   logic st_accept, st_hold, st_slot, st_credit, st_buf, st_bypass, st_rsp, st_long, st_cmd;
   logic [6:0] st_queries, st_positives;
   logic [1:0] st_probes, st_misses, st_kind;
@@ -154,6 +155,7 @@ module tb;
       .idx_err_valid        (err_valid[0]),
       .idx_err_rec          (err_rec[0]),
       .idx_err_drop         (idx_drop),
+      .bf_err_drops         (bf_drops),
       .bf_err_valid         (err_valid[1]),
       .bf_err_rec           (err_rec[1]),
       .prb_err_valid        (err_valid[2]),
@@ -365,6 +367,7 @@ module tb;
     for (int k = 0; k < 4; k++) err_valid[k] = 1'b0;
     idx_drop = 0;
     prb_drop = 0;
+    bf_drops = 0;
     st_accept = 0;
     st_hold = 0;
     st_slot = 0;
@@ -410,6 +413,7 @@ module tb;
     st_rebuild = $urandom_range(3) == 0;
     idx_drop = $urandom_range(7) == 0;
     prb_drop = $urandom_range(7) == 0;
+    bf_drops = ($urandom_range(7) == 0) ? 6'($urandom_range(31, 1)) : 6'd0;
     if (with_errors) begin
       for (int k = 0; k < 4; k++) begin
         err_valid[k] = $urandom_range(5) == 0;
@@ -449,7 +453,7 @@ module tb;
       if (err_valid[k] && rec_class(err_rec[k]) >= 0) stat_model[28+rec_class(err_rec[k])]++;
     end
     stat_model[34] += st_bypass;
-    stat_model[35] += idx_drop + prb_drop;
+    stat_model[35] += idx_drop + prb_drop + bf_drops;
     stat_model[36] += st_rebuild;
   endtask
 
