@@ -14,6 +14,7 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 1800
 UNITS := jl_req jl_idx jl_bf jl_prb jl_rob jl_upd jl_csr
 MUTANT_UNITS ?=
+MUTANT_IDS ?=
 
 # ASAP7 slow corner, cell libraries ahead of the RAM macros
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -107,7 +108,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --unit-cmd '$(SIM_UNIT_CMD)' --top-cmd '$(SIM_TOP_CMD)' \
 	  --unit-build-cmd '$(SIM_UNIT_BUILD_CMD)' --top-build-cmd '$(SIM_TOP_BUILD_CMD)' \
-	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # formal proofs of the small units
 formal:

@@ -18,9 +18,13 @@ TABLE = "dv/mutants/mutants.tsv"
 HEADER = (
     "# Deliberate test bugs: each row is a one-line fault that is applied to a copy\n"
     "# of rtl/ and must make the named test fail. rtl/ itself never holds them.\n"
+    "# A fault that no test can see names its proof of equivalence (formal/<id>,\n"
+    "# formal/mutants/miters.tsv) instead.\n"
 )
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 NO_TEST = "-"
+PROOF = "formal/"
+PROOF_PASS = "PROVED"
 SHARED = {
     "jl_fifo",
     "jl_skid",
@@ -284,6 +288,14 @@ def draw(args):
 # run
 
 def find_test(name, args):
+    if name.startswith(PROOF):
+        mutant = name[len(PROOF) :]
+        command = (
+            f"{shlex.quote(sys.executable)} formal/mutants/prove.py {mutant} "
+            f"--gold {shlex.quote(os.path.abspath('rtl'))} --gate rtl --work proof "
+            f"--timeout {args.timeout:.0f}"
+        )
+        return command, None, PROOF_PASS
     unit = name[len("unit/") :] if name.startswith("unit/") else name
     files = f"dv/unit/{unit}/files.f"
     if os.path.isfile(files):
@@ -365,7 +377,8 @@ def run_row(row, args, baseline):
         return "no-test", "no test named", started
     if test is None:
         return "no-test", f"unknown test {row['test']}", started
-    if not baseline.get(row["test"], False):
+    proof = row["test"].startswith(PROOF)
+    if not proof and not baseline.get(row["test"], False):
         return "baseline-fails", f"{row['test']} fails without the fault", started
 
     shutil.copytree("rtl", os.path.join(folder, "rtl"))
@@ -377,6 +390,14 @@ def run_row(row, args, baseline):
         return "not-applied", problem, started
 
     command, build_command, pass_text = test
+    if proof:
+        # the proof has its own time limit, so the run gets a minute more
+        code = execute(command, folder, log_path, args.timeout + 60)
+        if code is None:
+            return "timeout", log_path, started
+        if passed(code, log_path, pass_text):
+            return "proved", log_path, started
+        return "not-proved", log_path, started
     code = execute(build_command, folder, os.path.join(folder, "build.log"), args.timeout)
     if code != 0:
         return "build-error", os.path.join(folder, "build.log"), started
@@ -392,6 +413,8 @@ def run(args):
     rows = read_table(args.table)
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("no mutants selected")
         print("0 passed, 0 failed")
@@ -400,7 +423,7 @@ def run(args):
 
     # Every test must pass on the unchanged RTL, or a kill proves nothing.
     baseline = {}
-    for name in sorted({row["test"] for row in rows if row["test"] != NO_TEST}):
+    for name in sorted({row["test"] for row in rows if row["test"] != NO_TEST and not row["test"].startswith(PROOF)}):
         test = find_test(name, args)
         if test is None:
             continue
@@ -425,9 +448,13 @@ def run(args):
         handle.write("id\tunit\ttest\tstatus\tseconds\tdetail\n")
         for row, status, seconds, detail in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\t{seconds:.1f}\t{detail}\n")
-    killed = sum(1 for _, status, _, _ in results if status == "killed")
-    print(f"{killed} passed, {len(results) - killed} failed")
-    return 0 if killed == len(results) else 1
+    counts = {}
+    for _, status, _, _ in results:
+        counts[status] = counts.get(status, 0) + 1
+    print("  ".join(f"{status} {count}" for status, count in sorted(counts.items())))
+    good = counts.get("killed", 0) + counts.get("proved", 0)
+    print(f"{good} passed, {len(results) - good} failed")
+    return 0 if good == len(results) else 1
 
 
 def main():
@@ -445,6 +472,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--timeout", type=float, required=True, help="seconds per run")
     run_parser.add_argument("--units", nargs="*", default=[])
+    run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--unit-cmd", required=True)
     run_parser.add_argument("--top-cmd", required=True)
     run_parser.add_argument("--unit-build-cmd", required=True)
