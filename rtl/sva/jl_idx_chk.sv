@@ -36,7 +36,27 @@ module jl_idx_chk (
     input logic       lane0_push,
     input logic       lane1_push,
     input logic       lane0_write,
-    input logic       lane1_write
+    input logic       lane1_write,
+
+    input logic        rd_family,
+    input logic [15:0] rd_top16,
+    input logic        walk_family,
+    input logic        init_write,
+    input logic [14:0] addr_v4_0,
+    input logic [14:0] addr_v4_1,
+    input logic [14:0] addr_v6_0,
+    input logic [14:0] addr_v6_1,
+    input logic [14:0] lane0_head_addr,
+    input logic [14:0] lane1_head_addr,
+    input logic [81:0] lane0_head_word,
+    input logic [81:0] lane1_head_word,
+    input logic [81:0] lk_raw_2,
+    input logic [81:0] rdata_v4_0,
+    input logic [81:0] rdata_v4_1,
+    input logic [81:0] rdata_v6_0,
+    input logic [81:0] rdata_v6_1,
+    input logic [81:0] wdata_lane0,
+    input logic [81:0] wdata_lane1
 );
 
   localparam int RD_LAT = 3;
@@ -111,6 +131,48 @@ module jl_idx_chk (
   a_drop_with_record :
   assert property (idx_err_drop |-> idx_err_valid);
 
+  // A lookup takes the whole word its RAM read in the lookup's own cycle.
+  // Together with the write checks below, the word is the entry as the walk
+  // last retired it, before or after a write but never a mix.
+  localparam int V4_WORD_W = 49;
+  localparam int AW = 15;
+  wire  [ 3:0] chk_ram_we = {we_v6_1, we_v6_0, we_v4_1, we_v4_0};
+  wire  [ 3:0] chk_ram_en = {en_v6_1, en_v6_0, en_v4_1, en_v4_0};
+  wire  [ 3:0] chk_lane_write = {
+    walk_family && lane1_write, walk_family && lane0_write, !walk_family && lane1_write, !walk_family && lane0_write
+  };
+  logic chk_rd_family_1;
+  logic chk_rd_odd_1;
+
+  always_ff @(posedge clk) begin
+    chk_rd_family_1 <= rd_family;
+    chk_rd_odd_1    <= rd_top16[0];
+  end
+
+  wire [81:0] chk_rd_word = chk_rd_family_1 ? (chk_rd_odd_1 ? rdata_v6_1 : rdata_v6_0) :
+      {33'd0, chk_rd_odd_1 ? rdata_v4_1[V4_WORD_W-1:0] : rdata_v4_0[V4_WORD_W-1:0]};
+
+  a_lookup_whole_entry :
+  assert property (req_idx_rd_valid |-> ##2 lk_raw_2 == $past(chk_rd_word, 1));
+  a_retired_data :
+  assert property ((!lane0_write || wdata_lane0 == lane0_head_word) && (!lane1_write || wdata_lane1 == lane1_head_word));
+
+  // every RAM write is one the walk retires, or init, and never in a lookup's cycle
+  a_write_retired :
+  assert property ((chk_ram_en & chk_ram_we & ~chk_lane_write & {4{!init_write}}) == 4'h0);
+  a_retired_written :
+  assert property ((chk_lane_write & ~(chk_ram_en & chk_ram_we)) == 4'h0);
+  a_walk_not_in_lookup :
+  assert property ((chk_lane_write & {hit_v6_1, hit_v6_0, hit_v4_1, hit_v4_0}) == 4'h0);
+  a_retired_address :
+  assert property ((!chk_lane_write[0] || addr_v4_0 == lane0_head_addr) &&
+                   (!chk_lane_write[1] || addr_v4_1 == lane1_head_addr) &&
+                   (!chk_lane_write[2] || addr_v6_0 == lane0_head_addr) &&
+                   (!chk_lane_write[3] || addr_v6_1 == lane1_head_addr));
+  a_lookup_address :
+  assert property ((!hit_v4_0 || addr_v4_0 == rd_top16[AW:1]) && (!hit_v4_1 || addr_v4_1 == rd_top16[AW:1]) &&
+                   (!hit_v6_0 || addr_v6_0 == rd_top16[AW:1]) && (!hit_v6_1 || addr_v6_1 == rd_top16[AW:1]));
+
   // coverage of the interesting meetings
   c_hold :
   cover property (idx_req_hold_req ##[1:3] !idx_req_hold_req);
@@ -153,5 +215,24 @@ bind jl_idx jl_idx_chk u_chk (
     .lane0_push       (u_lane0.lane_push),
     .lane1_push       (u_lane1.lane_push),
     .lane0_write      (u_lane0.lane_write),
-    .lane1_write      (u_lane1.lane_write)
+    .lane1_write      (u_lane1.lane_write),
+    .rd_family        (req_idx_rd_family),
+    .rd_top16         (req_idx_rd_top16),
+    .walk_family      (idx_walk_family_q),
+    .init_write       (idx_init_write),
+    .addr_v4_0        (idx_v4_0_addr),
+    .addr_v4_1        (idx_v4_1_addr),
+    .addr_v6_0        (idx_v6_0_addr),
+    .addr_v6_1        (idx_v6_1_addr),
+    .lane0_head_addr  (u_lane0.lane_queue_addr_q[u_lane0.lane_queue_head_q]),
+    .lane1_head_addr  (u_lane1.lane_queue_addr_q[u_lane1.lane_queue_head_q]),
+    .lane0_head_word  (u_lane0.lane_queue_word_q[u_lane0.lane_queue_head_q]),
+    .lane1_head_word  (u_lane1.lane_queue_word_q[u_lane1.lane_queue_head_q]),
+    .lk_raw_2         (idx_lk_raw_2),
+    .rdata_v4_0       (idx_v4_0_rdata),
+    .rdata_v4_1       (idx_v4_1_rdata),
+    .rdata_v6_0       (idx_v6_0_rdata),
+    .rdata_v6_1       (idx_v6_1_rdata),
+    .wdata_lane0      (idx_lane0_port_wdata),
+    .wdata_lane1      (idx_lane1_port_wdata)
 );
