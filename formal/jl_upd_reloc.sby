@@ -6,13 +6,13 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 90
+bmc: depth 100
 cover: mode cover
 cover: depth 90
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -20,7 +20,8 @@ read_slang -I. jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_
 prep -top jl_upd_reloc_formal
 memory_map
 opt -fast
-techmap
+prove: techmap
+bmc: techmap
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq

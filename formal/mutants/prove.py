@@ -22,6 +22,8 @@ smtbmc yices
 [script]
 read_rtlil miter.il
 prep -top miter
+opt_merge
+opt_clean
 
 [files]
 {miter}

@@ -69,7 +69,11 @@ module jl_upd_chk #(
 
     input logic         upd_prb_req_q,
     input logic [127:0] upd_snap_q,
-    input logic [  1:0] upd_settle_q
+    input logic [  1:0] upd_settle_q,
+
+    input logic [127:0] rob_upd_pending,
+    input logic [  4:0] upd_state_q,
+    input logic         upd_reloc_q
 );
 
   localparam OUTSTANDING = 8;
@@ -277,6 +281,100 @@ module jl_upd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       upd_bf_init_req
   ) |-> upd_csr_init_busy && !upd_prb_req && !upd_bf_wr_req);
+
+  // every accepted command is answered once, in order, with its tag and opcode
+  logic [15:0] chk_tag_q;
+  logic [ 3:0] chk_op_q;
+
+  always_ff @(posedge clk) begin
+    if (s_cmd_tvalid && s_cmd_tready) begin
+      chk_tag_q <= s_cmd_tdata[31:16];
+      chk_op_q  <= s_cmd_tdata[3:0];
+    end
+  end
+
+  a_status_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_sts_tvalid |-> m_sts_tdata[15:0] == chk_tag_q && m_sts_tdata[23:20] == chk_op_q);
+
+  // Fence, seen from the ports. A lookup shows in rob_upd_pending two cycles
+  // after acceptance, so the bits seen in the two cycles after an on-chip
+  // write completes include every lookup accepted before it. Once the engine
+  // is idle again they are owed, and no write may start while one is pending.
+  localparam logic [4:0] CHK_ST_IDLE = 5'd0;
+  localparam logic [4:0] CHK_ST_RELOC_EXEC = 5'd15;
+  localparam logic [4:0] CHK_ST_ENTRY = 5'd16;
+  logic         chk_write_done;
+  logic [  1:0] chk_wrote_q;
+  logic [127:0] chk_current_q;
+  logic [127:0] chk_owed_q;
+  logic [127:0] chk_current_d;
+
+  assign chk_write_done = (prb_upd_done && upd_prb_write) || bf_upd_wr_done || idx_upd_op_done ||
+      bf_upd_init_done || prb_upd_init_done;
+  assign chk_current_d = (chk_current_q | ((chk_write_done || chk_wrote_q != 2'd0) ? rob_upd_pending : '0)) &
+      rob_upd_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wrote_q   <= '0;
+      chk_current_q <= '0;
+      chk_owed_q    <= '0;
+    end else begin
+      chk_wrote_q <= {chk_wrote_q[0], chk_write_done};
+      if (upd_state_q == CHK_ST_IDLE) begin
+        chk_owed_q    <= (chk_owed_q | chk_current_d) & rob_upd_pending;
+        chk_current_q <= '0;
+      end else begin
+        chk_owed_q    <= chk_owed_q & rob_upd_pending;
+        chk_current_q <= chk_current_d;
+      end
+    end
+  end
+
+  a_fence_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(upd_prb_req && upd_prb_write) || $rose(upd_bf_wr_req) || $rose(upd_idx_op_req) ||
+      $rose(upd_bf_init_req) || $rose(upd_prb_init_req) |-> (chk_owed_q & rob_upd_pending) == '0);
+
+  // Relocation copies an entry before its old way is written: each write of
+  // the chain after the first, and the new route's write at the end, lands
+  // in the way whose entry the write before it copied.
+  logic                    chk_chain_q;
+  logic [             2:0] chk_read_bank_q;
+  logic [HT_BUCKET_AW-1:0] chk_read_bucket_q;
+  logic [             1:0] chk_read_way_q;
+  logic [             2:0] chk_src_bank_q;
+  logic [HT_BUCKET_AW-1:0] chk_src_bucket_q;
+  logic [             1:0] chk_src_way_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_chain_q <= 1'b0;
+    end else if (upd_state_q == CHK_ST_IDLE) begin
+      chk_chain_q <= 1'b0;
+    end else if (upd_state_q == CHK_ST_RELOC_EXEC && prb_upd_done) begin
+      if (!upd_prb_write) begin
+        chk_read_bank_q   <= upd_prb_bank;
+        chk_read_bucket_q <= upd_prb_bucket;
+        chk_read_way_q    <= u_reloc.reloc_cur_way_q;
+      end else begin
+        chk_chain_q      <= 1'b1;
+        chk_src_bank_q   <= chk_read_bank_q;
+        chk_src_bucket_q <= chk_read_bucket_q;
+        chk_src_way_q    <= chk_read_way_q;
+      end
+    end
+  end
+
+  a_reloc_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_prb_req && upd_prb_write && chk_chain_q &&
+      (upd_state_q == CHK_ST_RELOC_EXEC || upd_state_q == CHK_ST_ENTRY && upd_reloc_q) |->
+      upd_prb_bank == chk_src_bank_q && upd_prb_bucket == chk_src_bucket_q && upd_prb_way == chk_src_way_q);
+  c_reloc_chain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      upd_prb_req && upd_prb_write && chk_chain_q && upd_state_q == CHK_ST_ENTRY);
 
 endmodule
 
