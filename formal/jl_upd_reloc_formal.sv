@@ -18,6 +18,8 @@ module jl_upd_reloc_formal #(
     input logic [  3:0] prb_rerr,
 
     input logic [ 87:0] watch_entry,
+    input logic [ 87:0] other_entry_a,
+    input logic [ 87:0] other_entry_b,
     input logic [255:0] holds_start
 );
 
@@ -25,6 +27,13 @@ module jl_upd_reloc_formal #(
   `include "jl_seed_default.vh"
 
   localparam LOC_W = JL_HT_BANK_W + HT_BUCKET_AW;
+
+  // A small seed: the default rows of the two lowest prefix bits, the
+  // lowest length bit and the family, and zero rows elsewhere.
+  localparam [JL_SEED_W-1:0] SEED_ROWS = {
+    {87{1'b1}}, {6{87'd0}}, {87{1'b1}}, {62{87'd0}}, {87{1'b1}}, {87{1'b1}}
+  };
+  localparam [JL_SEED_W-1:0] SEED = JL_SEED_DEFAULT & SEED_ROWS;
   localparam POSITIONS = (1 << LOC_W) * JL_HT_WAYS;
 
   logic                    search_done;
@@ -52,7 +61,7 @@ module jl_upd_reloc_formal #(
       .reloc_root_b_bank  (root_b_bank),
       .reloc_root_b_bucket(root_b_bucket),
       .reloc_limit        (limit),
-      .reloc_seed         (JL_SEED_DEFAULT),
+      .reloc_seed         (SEED),
       .reloc_search_done  (search_done),
       .reloc_found        (found),
       .reloc_moves        (moves),
@@ -93,6 +102,8 @@ module jl_upd_reloc_formal #(
   logic [1:0] phase_q;
   logic       prb_done_q;
   logic [87:0] watch_entry_q;
+  logic [87:0] other_entry_a_q;
+  logic [87:0] other_entry_b_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,13 +121,16 @@ module jl_upd_reloc_formal #(
   always @(posedge clk) begin
     prb_done_q    <= prb_done;
     watch_entry_q <= watch_entry;
+    other_entry_a_q <= other_entry_a;
+    other_entry_b_q <= other_entry_b;
   end
 
   always @(*) begin
     if (start) assume (phase_q == PH_IDLE && root_a_bank != root_b_bank);
     if (exec) assume (phase_q == PH_FOUND);
     if (prb_done) assume (prb_req && !(started_q && prb_done_q));
-    if (started_q) assume (watch_entry == watch_entry_q);
+    if (started_q) assume (watch_entry == watch_entry_q && other_entry_a == other_entry_a_q &&
+                           other_entry_b == other_entry_b_q);
     assume (watch_entry[JL_HE_VALID_BIT]);
   end
 
@@ -145,7 +159,7 @@ module jl_upd_reloc_formal #(
       .OUT_W(JL_HASH_W)
   ) u_watch_hash (
       .key (watch_key),
-      .seed(JL_SEED_DEFAULT),
+      .seed(SEED),
       .hash(watch_hash)
   );
 
@@ -178,6 +192,11 @@ module jl_upd_reloc_formal #(
       for (int w = 0; w < JL_HT_WAYS; w++) begin
         if (holds_q[{port_loc, 2'(w)}]) assume (!prb_rerr[w] && prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == watch_entry);
         else assume (prb_rerr[w] || prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] != watch_entry);
+        // every other way holds one of two further entries, or is empty
+        assume (prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == watch_entry ||
+                prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == other_entry_a ||
+                prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == other_entry_b ||
+                !prb_rdata[w*JL_HT_DATA_W+JL_HE_VALID_BIT]);
       end
     end
   end

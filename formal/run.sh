@@ -5,8 +5,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 out=${FORMAL_OUT:-$here/../build/formal}
 limit=${FORMAL_LIMIT:-900}
-passed=0
-failed=0
+jobs=${FORMAL_JOBS:-3}
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -19,34 +18,62 @@ else
   files=$(ls *.sby)
 fi
 
+# one task: runs sby and writes its result line to $out/<name>.result
+run_task() {
+  local sby_file=$1 task=$2
+  local proof=${sby_file%.sby}
+  local name=$proof${task:+_$task}
+  local dir=$out/$name
+  local start code seconds status mode depth verdict
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$dir" "$sby_file" $task >"$out/$name.log" 2>&1
+  code=$?
+  seconds=$(($(date +%s) - start))
+
+  # sby reports PASS only when every property was decided
+  status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$name.log" | tail -n 1)
+  if [ "$code" -eq 124 ]; then
+    status=TIMEOUT
+  fi
+  mode=$(sed -n "s/^\(${task:+$task: }\)\{0,1\}mode \([a-z]*\)$/\2/p" "$sby_file" | head -n 1)
+  depth=$(sed -n "s/^\(${task:+$task: }\)\{0,1\}depth \([0-9]*\)$/\2/p" "$sby_file" | head -n 1)
+  if [ "$code" -eq 0 ] && [ "$status" = PASS ]; then
+    verdict=pass
+  else
+    verdict=FAIL
+  fi
+  printf '%-24s %-6s %-6s depth %-4s %5ss  %s (%s)\n' "$name" "$verdict" "${mode:-?}" "${depth:--}" \
+    "$seconds" "${status:-ERROR}" "$name.log" >"$out/$name.result"
+  cat "$out/$name.result"
+}
+
+# tasks run $jobs at a time
+names=()
 for sby_file in $files; do
   proof=${sby_file%.sby}
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$/d;s/[[:space:]].*//;p}' "$sby_file")
   for task in ${tasks:-""}; do
     name=$proof${task:+_$task}
-    dir=$out/$name
-    start=$(date +%s)
-    timeout "$limit" sby -f -d "$dir" "$sby_file" $task >"$out/$name.log" 2>&1
-    code=$?
-    seconds=$(($(date +%s) - start))
-
-    # sby reports PASS only when every property was decided
-    status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$name.log" | tail -n 1)
-    if [ "$code" -eq 124 ]; then
-      status=TIMEOUT
-    fi
-    mode=$(sed -n "s/^\(${task:+$task: }\)\{0,1\}mode \([a-z]*\)$/\2/p" "$sby_file" | head -n 1)
-    depth=$(sed -n "s/^\(${task:+$task: }\)\{0,1\}depth \([0-9]*\)$/\2/p" "$sby_file" | head -n 1)
-    if [ "$code" -eq 0 ] && [ "$status" = PASS ]; then
-      passed=$((passed + 1))
-      verdict=pass
-    else
-      failed=$((failed + 1))
-      verdict=FAIL
-    fi
-    printf '%-22s %-6s %-6s depth %-4s %5ss  %s (%s)\n' "$name" "$verdict" "${mode:-?}" "${depth:--}" \
-      "$seconds" "${status:-ERROR}" "$name.log"
+    names+=("$name")
+    rm -f "$out/$name.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    run_task "$sby_file" "$task" &
   done
+done
+wait
+
+# a task without a result line failed to run
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  if grep -q '^[^ ]* *pass ' "$out/$name.result" 2>/dev/null; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    [ -f "$out/$name.result" ] || echo "$name: no result"
+  fi
 done
 
 echo "$passed passed, $failed failed"
