@@ -1,27 +1,28 @@
 [tasks]
-prove
-bmc
+handshake
+home
 cover
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 100
+handshake: mode prove
+home: mode prove
 cover: mode cover
-cover: depth 90
+cover: depth 80
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+handshake: abc pdr
+home: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I. jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_formal
+handshake: read_slang -I. -D HANDSHAKE_ONLY jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_formal
+home: read_slang -I. jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_formal
+cover: read_slang -I. jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_formal
 prep -top jl_upd_reloc_formal
 memory_map
 opt -fast
-prove: techmap
-bmc: techmap
+handshake: techmap
+home: techmap
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq

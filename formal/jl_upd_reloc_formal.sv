@@ -18,8 +18,6 @@ module jl_upd_reloc_formal #(
     input logic [  3:0] prb_rerr,
 
     input logic [ 87:0] watch_entry,
-    input logic [ 87:0] other_entry_a,
-    input logic [ 87:0] other_entry_b,
     input logic [255:0] holds_start
 );
 
@@ -102,8 +100,6 @@ module jl_upd_reloc_formal #(
   logic [1:0] phase_q;
   logic       prb_done_q;
   logic [87:0] watch_entry_q;
-  logic [87:0] other_entry_a_q;
-  logic [87:0] other_entry_b_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,16 +117,13 @@ module jl_upd_reloc_formal #(
   always @(posedge clk) begin
     prb_done_q    <= prb_done;
     watch_entry_q <= watch_entry;
-    other_entry_a_q <= other_entry_a;
-    other_entry_b_q <= other_entry_b;
   end
 
   always @(*) begin
     if (start) assume (phase_q == PH_IDLE && root_a_bank != root_b_bank);
     if (exec) assume (phase_q == PH_FOUND);
     if (prb_done) assume (prb_req && !(started_q && prb_done_q));
-    if (started_q) assume (watch_entry == watch_entry_q && other_entry_a == other_entry_a_q &&
-                           other_entry_b == other_entry_b_q);
+    if (started_q) assume (watch_entry == watch_entry_q);
     assume (watch_entry[JL_HE_VALID_BIT]);
   end
 
@@ -192,11 +185,6 @@ module jl_upd_reloc_formal #(
       for (int w = 0; w < JL_HT_WAYS; w++) begin
         if (holds_q[{port_loc, 2'(w)}]) assume (!prb_rerr[w] && prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == watch_entry);
         else assume (prb_rerr[w] || prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] != watch_entry);
-        // every other way holds one of two further entries, or is empty
-        assume (prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == watch_entry ||
-                prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == other_entry_a ||
-                prb_rdata[w*JL_HT_DATA_W+:JL_HT_DATA_W] == other_entry_b ||
-                !prb_rdata[w*JL_HT_DATA_W+JL_HE_VALID_BIT]);
       end
     end
   end
@@ -222,7 +210,9 @@ module jl_upd_reloc_formal #(
   // properties
   always @(*) begin
     if (rst_n && started_q) begin
+`ifndef HANDSHAKE_ONLY
       a_home_kept : assert (!home_at_start_q || at_home);
+`endif
       a_write_in_exec : assert (!(prb_req && prb_write) || phase_q == PH_EXEC);
       a_exec_done_in_exec : assert (!exec_done || phase_q == PH_EXEC);
       a_search_done_in_search : assert (!search_done || phase_q == PH_SEARCH);

@@ -27,7 +27,7 @@ def parse():
 def build(design, label, folder, args):
     files = " ".join(f"{folder}/{name}" for name in args.files.split(","))
     params = " ".join(f"-G {item}" for item in args.param)
-    ys.run_pass(f"read_slang -I{folder}/include {files} --top {args.top} {params}", design)
+    ys.run_pass(f"read_slang -I{folder}/include --unroll-limit=100000 {files} --top {args.top} {params}", design)
     ys.run_pass(f"hierarchy -top {args.top}", design)
     ys.run_pass("proc", design)
     ys.run_pass("flatten", design)
