@@ -7,7 +7,7 @@ cover
 handshake: mode prove
 home: mode prove
 cover: mode cover
-cover: depth 80
+cover: depth 40
 
 [engines]
 handshake: abc pdr

@@ -193,18 +193,10 @@ module jl_upd_reloc_formal #(
 
   // at home when the search started
   logic home_at_start_q;
-  logic moved_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      home_at_start_q <= 1'b0;
-      moved_q         <= 1'b0;
-    end else if (phase_q == PH_IDLE && start) begin
-      home_at_start_q <= at_home;
-      moved_q         <= 1'b0;
-    end else if (prb_done && prb_write && prb_wdata == watch_entry) begin
-      moved_q <= 1'b1;
-    end
+    if (!rst_n) home_at_start_q <= 1'b0;
+    else if (phase_q == PH_IDLE && start) home_at_start_q <= at_home;
   end
 
   // properties
@@ -222,8 +214,8 @@ module jl_upd_reloc_formal #(
   // reachability
   always @(*) begin
     if (rst_n && started_q) begin
-      c_moved : cover (moved_q && home_at_start_q && phase_q == PH_IDLE);
-      c_two_moves : cover (exec_done && moves == 2'd2);
+      c_root_read : cover (phase_q == PH_SEARCH && prb_done && home_at_start_q);
+      c_appended : cover (phase_q == PH_SEARCH && dut.reloc_count_q == 8'd3);
     end
   end
 

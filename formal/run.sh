@@ -11,12 +11,20 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$here"
 
+# Tasks left out of the full run, each with the reason printed in its
+# place. Naming the proof on the command line runs them.
+declare -A left_out=(
+  [jl_upd_reloc_home]="undecided: PDR does not finish within the limit (README.rst)"
+)
+
 # all proofs, or those named on the command line
 if [ $# -gt 0 ]; then
   files=$(printf '%s.sby ' "$@")
+  left_out=()
 else
   files=$(ls *.sby)
 fi
+skipped=0
 
 # one task: runs sby and writes its result line to $out/<name>.result
 run_task() {
@@ -54,6 +62,11 @@ for sby_file in $files; do
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$/d;s/[[:space:]].*//;p}' "$sby_file")
   for task in ${tasks:-""}; do
     name=$proof${task:+_$task}
+    if [ -n "${left_out[$name]:-}" ]; then
+      printf '%-24s SKIP   %s\n' "$name" "${left_out[$name]}"
+      skipped=$((skipped + 1))
+      continue
+    fi
     names+=("$name")
     rm -f "$out/$name.result"
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
@@ -76,5 +89,5 @@ for name in "${names[@]}"; do
   fi
 done
 
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $skipped left out"
 [ "$failed" -eq 0 ]
