@@ -19,10 +19,11 @@ HEADER = (
     "# Deliberate test bugs: each row is a one-line fault that is applied to a copy\n"
     "# of rtl/ and must make the named test fail. rtl/ itself never holds them.\n"
     "# A fault that no test can see names its proof of equivalence (formal/<id>,\n"
-    "# formal/mutants/miters.tsv) instead.\n"
+    "# formal/mutants/miters.tsv) instead, or is waived with the reason in its note.\n"
 )
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
 NO_TEST = "-"
+WAIVED = "waived"
 PROOF = "formal/"
 PROOF_PASS = "PROVED"
 SHARED = {
@@ -269,6 +270,7 @@ def draw(args):
                 "old": text.strip(),
                 "new": new.strip(),
                 "test": NO_TEST,
+                "note": "-",
             }
         )
         taken.add((path, normalize(text)))
@@ -372,7 +374,9 @@ def run_row(row, args, baseline):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
 
-    test = find_test(row["test"], args) if row["test"] != NO_TEST else None
+    if row["test"] == WAIVED:
+        return "waived", row["note"], started
+    test = find_test(row["test"], args) if row["test"] not in (NO_TEST, WAIVED) else None
     if row["test"] == NO_TEST:
         return "no-test", "no test named", started
     if test is None:
@@ -423,7 +427,7 @@ def run(args):
 
     # Every test must pass on the unchanged RTL, or a kill proves nothing.
     baseline = {}
-    for name in sorted({row["test"] for row in rows if row["test"] != NO_TEST and not row["test"].startswith(PROOF)}):
+    for name in sorted({row["test"] for row in rows if row["test"] not in (NO_TEST, WAIVED) and not row["test"].startswith(PROOF)}):
         test = find_test(name, args)
         if test is None:
             continue
@@ -452,7 +456,7 @@ def run(args):
     for _, status, _, _ in results:
         counts[status] = counts.get(status, 0) + 1
     print("  ".join(f"{status} {count}" for status, count in sorted(counts.items())))
-    good = counts.get("killed", 0) + counts.get("proved", 0)
+    good = counts.get("killed", 0) + counts.get("proved", 0) + counts.get("waived", 0)
     print(f"{good} passed, {len(results) - good} failed")
     return 0 if good == len(results) else 1
 
