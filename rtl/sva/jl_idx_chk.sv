@@ -56,7 +56,12 @@ module jl_idx_chk (
     input logic [81:0] rdata_v6_0,
     input logic [81:0] rdata_v6_1,
     input logic [81:0] wdata_lane0,
-    input logic [81:0] wdata_lane1
+    input logic [81:0] wdata_lane1,
+    input logic        idx_upd_bad_valid,
+    input logic        upd_idx_bad_ready,
+    input logic        idx_upd_bad_family,
+    input logic [15:0] idx_upd_bad_top16,
+    input logic        bad_flush
 );
 
   localparam int RD_LAT = 3;
@@ -126,6 +131,15 @@ module jl_idx_chk (
         idx_err_valid
       }
   ));
+
+  // reports for repair wait for the engine, unless INIT empties the queue
+  a_bad_held :
+  assert property (idx_upd_bad_valid && !upd_idx_bad_ready && !bad_flush |=>
+      idx_upd_bad_valid && $stable({idx_upd_bad_family, idx_upd_bad_top16}));
+  a_bad_flushed :
+  assert property (bad_flush |=> !idx_upd_bad_valid);
+  c_bad_report :
+  cover property (idx_upd_bad_valid && upd_idx_bad_ready);
 
   // error records
   a_drop_with_record :
@@ -234,5 +248,10 @@ bind jl_idx jl_idx_chk u_chk (
     .rdata_v6_0       (idx_v6_0_rdata),
     .rdata_v6_1       (idx_v6_1_rdata),
     .wdata_lane0      (idx_lane0_port_wdata),
-    .wdata_lane1      (idx_lane1_port_wdata)
+    .wdata_lane1      (idx_lane1_port_wdata),
+    .idx_upd_bad_valid (idx_upd_bad_valid),
+    .upd_idx_bad_ready (upd_idx_bad_ready),
+    .idx_upd_bad_family(idx_upd_bad_family),
+    .idx_upd_bad_top16 (idx_upd_bad_top16),
+    .bad_flush         (idx_init_begin)
 );
