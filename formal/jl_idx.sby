@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. jl_secded_enc.v jl_secded_dec.v jl_ram_sp.v jl_ram_tiles.v jl_idx_lane.v jl_idx.v jl_idx_formal.sv --top jl_idx_formal -G IDX_AW=4
+read_slang -I. jl_secded_enc.v jl_secded_dec.v jl_ram_sp.v jl_ram_tiles.v jl_idx_lane.v jl_idx_bad.v jl_idx.v jl_idx_formal.sv --top jl_idx_formal -G IDX_AW=4
 prep -top jl_idx_formal
 memory_map
 opt -fast
@@ -25,5 +25,6 @@ opt -fast
 ../rtl/jl_ram_sp.v
 ../rtl/jl_ram_tiles.v
 ../rtl/jl_idx_lane.v
+../rtl/jl_idx_bad.v
 ../rtl/jl_idx.v
 jl_idx_formal.sv

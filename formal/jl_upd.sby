@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I. jl_h3.v jl_upd_key.v jl_upd_cnt.v jl_upd_mem.v jl_upd_match.v jl_upd_reloc.v jl_upd.v jl_upd_formal.sv --top jl_upd_formal
+read_slang -I. jl_h3.v jl_upd_key.v jl_upd_cnt.v jl_upd_mem.v jl_upd_match.v jl_upd_reloc.v jl_upd_fix.v jl_upd.v jl_upd_formal.sv --top jl_upd_formal
 hierarchy -top jl_upd_formal
 cutpoint w:dut.upd_key_marker_s2 w:dut.upd_key_hash_s3 w:dut.upd_match_a_q w:dut.upd_match_b_q
 cutpoint w:dut.upd_free_a_q w:dut.upd_free_b_q w:dut.upd_any_err_q w:dut.upd_match_way
@@ -33,5 +33,6 @@ opt -fast
 ../rtl/jl_upd_mem.v
 ../rtl/jl_upd_match.v
 ../rtl/jl_upd_reloc.v
+../rtl/jl_upd_fix.v
 ../rtl/jl_upd.v
 jl_upd_formal.sv

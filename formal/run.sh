@@ -22,7 +22,8 @@ if [ $# -gt 0 ]; then
   files=$(printf '%s.sby ' "$@")
   left_out=()
 else
-  files=$(ls *.sby)
+  # the longest proofs start first
+  files=$( (ls jl_rob.sby jl_upd_reloc.sby jl_prb.sby jl_upd.sby jl_idx.sby 2>/dev/null; ls *.sby) | awk '!seen[$0]++')
 fi
 skipped=0
 

@@ -19,7 +19,7 @@ def parse():
                         "checks, or checked only while the golden 1-bit signal WHEN is high "
                         "(WHEN 'run': reset was high in this and the previous cycle)")
     parser.add_argument("--zero", action="append", default=[],
-                        help="input bits assumed zero, as PORT:MSB:LSB")
+                        help="input bits assumed zero, as PORT:MSB:LSB, or a whole input PORT tied to zero")
     parser.add_argument("--out", required=True)
     return parser.parse_args(sys.argv[1:])
 
@@ -66,6 +66,14 @@ def main():
     module.addAssume(ys.IdString("$miter_assume_reset"), in_reset, ys.SigSpec(initstate))
 
     for item in args.zero:
+        if ":" not in item:
+            # a whole input tied to zero
+            wire = module.wire(ys.IdString(f"\\in_{item}"))
+            if wire is None:
+                sys.exit(f"miter.py: no input {item}")
+            wire.port_input = False
+            module.connect(ys.SigSpec(wire), ys.SigSpec(ys.State.S0, wire.width))
+            continue
         port, msb, lsb = item.split(":")
         bits = sig_of(module, f"\\in_{port}", int(msb) - int(lsb) + 1, int(lsb))
         if bits is None:
@@ -168,6 +176,7 @@ def main():
         sys.exit("miter.py: no register " + " ".join(sorted(unused)))
     if unmatched:
         sys.exit("miter.py: registers without a golden twin: " + " ".join(unmatched[:20]))
+    module.fixup_ports()
     ys.log(f"miter: {tied} registers tied at the start, {checked} register pairs checked equal\n")
     ys.run_pass("check -assert", design)
     ys.run_pass(f"write_rtlil {args.out}", design)

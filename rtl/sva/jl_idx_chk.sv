@@ -155,34 +155,42 @@ module jl_idx_chk (
   wire  [ 3:0] chk_lane_write = {
     walk_family && lane1_write, walk_family && lane0_write, !walk_family && lane1_write, !walk_family && lane0_write
   };
+  // The wrapper performs the read a cycle after the request, so the word
+  // arrives two cycles after it.
   logic chk_rd_family_1;
   logic chk_rd_odd_1;
+  logic chk_rd_family_2;
+  logic chk_rd_odd_2;
 
   always_ff @(posedge clk) begin
     chk_rd_family_1 <= rd_family;
     chk_rd_odd_1    <= rd_top16[0];
+    chk_rd_family_2 <= chk_rd_family_1;
+    chk_rd_odd_2    <= chk_rd_odd_1;
   end
 
-  wire [81:0] chk_rd_word = chk_rd_family_1 ? (chk_rd_odd_1 ? rdata_v6_1 : rdata_v6_0) :
-      {33'd0, chk_rd_odd_1 ? rdata_v4_1[V4_WORD_W-1:0] : rdata_v4_0[V4_WORD_W-1:0]};
+  wire [81:0] chk_rd_word = chk_rd_family_2 ? (chk_rd_odd_2 ? rdata_v6_1 : rdata_v6_0) :
+      {33'd0, chk_rd_odd_2 ? rdata_v4_1[V4_WORD_W-1:0] : rdata_v4_0[V4_WORD_W-1:0]};
 
   a_lookup_whole_entry :
-  assert property (req_idx_rd_valid |-> ##2 lk_raw_2 == $past(chk_rd_word, 1));
+  assert property (req_idx_rd_valid |-> ##2 lk_raw_2 == chk_rd_word);
   a_retired_data :
   assert property ((!lane0_write || wdata_lane0 == lane0_head_word) && (!lane1_write || wdata_lane1 == lane1_head_word));
 
-  // every RAM write is one the walk retires, or init, and never in a lookup's cycle
+  // Every RAM write is one the walk retires, or init, and never in a lookup's
+  // cycle. The RAM wrappers register enable, write enable and address, so
+  // the write a lane retires in a cycle was requested in the cycle before.
   a_write_retired :
-  assert property ((chk_ram_en & chk_ram_we & ~chk_lane_write & {4{!init_write}}) == 4'h0);
+  assert property ($past(rst_n) |-> ($past(chk_ram_en & chk_ram_we) & ~chk_lane_write & {4{!init_write}}) == 4'h0);
   a_retired_written :
-  assert property ((chk_lane_write & ~(chk_ram_en & chk_ram_we)) == 4'h0);
+  assert property ($past(rst_n) |-> (chk_lane_write & ~$past(chk_ram_en & chk_ram_we)) == 4'h0);
   a_walk_not_in_lookup :
-  assert property ((chk_lane_write & {hit_v6_1, hit_v6_0, hit_v4_1, hit_v4_0}) == 4'h0);
+  assert property ($past(rst_n) |-> (chk_lane_write & $past({hit_v6_1, hit_v6_0, hit_v4_1, hit_v4_0})) == 4'h0);
   a_retired_address :
-  assert property ((!chk_lane_write[0] || addr_v4_0 == lane0_head_addr) &&
-                   (!chk_lane_write[1] || addr_v4_1 == lane1_head_addr) &&
-                   (!chk_lane_write[2] || addr_v6_0 == lane0_head_addr) &&
-                   (!chk_lane_write[3] || addr_v6_1 == lane1_head_addr));
+  assert property ($past(rst_n) |-> (!chk_lane_write[0] || $past(addr_v4_0) == lane0_head_addr) &&
+                   (!chk_lane_write[1] || $past(addr_v4_1) == lane1_head_addr) &&
+                   (!chk_lane_write[2] || $past(addr_v6_0) == lane0_head_addr) &&
+                   (!chk_lane_write[3] || $past(addr_v6_1) == lane1_head_addr));
   a_lookup_address :
   assert property ((!hit_v4_0 || addr_v4_0 == rd_top16[AW:1]) && (!hit_v4_1 || addr_v4_1 == rd_top16[AW:1]) &&
                    (!hit_v6_0 || addr_v6_0 == rd_top16[AW:1]) && (!hit_v6_1 || addr_v6_1 == rd_top16[AW:1]));

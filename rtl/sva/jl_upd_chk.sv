@@ -82,7 +82,6 @@ module jl_upd_chk #(
     input logic [  1:0] upd_settle_q,
 
     input logic [127:0] rob_upd_pending,
-    input logic [  4:0] upd_state_q,
     input logic         upd_reloc_q
 );
 
@@ -348,7 +347,11 @@ module jl_upd_chk #(
   logic [127:0] chk_owed_q;
   logic [127:0] chk_current_d;
 
-  assign chk_write_done = (prb_upd_done && upd_prb_write) || bf_upd_wr_done || idx_upd_op_done ||
+  // an index CHECK operation only reads
+  localparam logic [2:0] CHK_IOP_CHECK = 3'd6;
+  wire chk_idx_write = upd_idx_op_req && upd_idx_op_code != CHK_IOP_CHECK;
+
+  assign chk_write_done = (prb_upd_done && upd_prb_write) || bf_upd_wr_done || (idx_upd_op_done && chk_idx_write) ||
       bf_upd_init_done || prb_upd_init_done;
   assign chk_current_d = (chk_current_q | ((chk_write_done || chk_wrote_q != 2'd0) ? rob_upd_pending : '0)) &
       rob_upd_pending;
@@ -372,7 +375,7 @@ module jl_upd_chk #(
 
   a_fence_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(upd_prb_req && upd_prb_write) || $rose(upd_bf_wr_req) || $rose(upd_idx_op_req) ||
+      $rose(upd_prb_req && upd_prb_write) || $rose(upd_bf_wr_req) || $rose(chk_idx_write) ||
       $rose(upd_bf_init_req) || $rose(upd_prb_init_req) |-> (chk_owed_q & rob_upd_pending) == '0);
 
   // Relocation copies an entry before its old way is written: each write of
