@@ -167,9 +167,11 @@ module jl_idx_formal #(
     end
   end
 
+  // The RAM wrapper performs the read a cycle after the request, so the
+  // model is taken in that cycle.
   always @(posedge clk) begin
-    expect_q[0] <= model_q;
-    for (int s = 1; s < RD_LAT; s++) expect_q[s] <= expect_q[s-1];
+    expect_q[1] <= model_q;
+    for (int s = 2; s < RD_LAT; s++) expect_q[s] <= expect_q[s-1];
   end
 
   // expected lookup result from the model word
@@ -220,6 +222,26 @@ module jl_idx_formal #(
   assign ram_addr[1] = dut.idx_v4_1_addr;
   assign ram_addr[2] = dut.idx_v6_0_addr;
   assign ram_addr[3] = dut.idx_v6_1_addr;
+  // the wrappers perform a request in the next cycle
+  logic [3:0] ram_write_q;
+  logic [AW-1:0] ram_addr_q[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ram_write_q <= '0;
+    else ram_write_q <= ram_en & ram_we;
+  end
+
+  always @(posedge clk) begin
+    for (int r = 0; r < 4; r++) ram_addr_q[r] <= ram_addr[r];
+  end
+
+  logic [3:0] ram_hit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ram_hit_q <= '0;
+    else ram_hit_q <= ram_hit;
+  end
+
   wire [3:0] lane_ram_write = {
     walk_family && lane1_write, walk_family && lane0_write, !walk_family && lane1_write, !walk_family && lane0_write
   };
@@ -244,11 +266,11 @@ module jl_idx_formal #(
       // a lookup owns its RAM cycle, and every other write is one the walk
       // retires or init
       a_lookup_owns : assert ((~ram_hit | ram_owned) == 4'hF);
-      a_walk_not_in_lookup : assert ((ram_hit & lane_ram_write) == 4'h0);
-      a_write_retired : assert ((ram_en & ram_we & ~lane_ram_write & {4{!init_write}}) == 4'h0);
-      a_retired_written : assert ((lane_ram_write & ~(ram_en & ram_we)) == 4'h0);
-      a_retired_address0 : assert (!lane0_write || ram_addr[{walk_family, 1'b0}] == lane0_head_addr);
-      a_retired_address1 : assert (!lane1_write || ram_addr[{walk_family, 1'b1}] == lane1_head_addr);
+      a_walk_not_in_lookup : assert ((ram_hit_q & lane_ram_write) == 4'h0);
+      a_write_retired : assert ((ram_write_q & ~lane_ram_write & {4{!init_write}}) == 4'h0);
+      a_retired_written : assert ((lane_ram_write & ~ram_write_q) == 4'h0);
+      a_retired_address0 : assert (!lane0_write || ram_addr_q[{walk_family, 1'b0}] == lane0_head_addr);
+      a_retired_address1 : assert (!lane1_write || ram_addr_q[{walk_family, 1'b1}] == lane1_head_addr);
     end
   end
 
@@ -293,10 +315,10 @@ module jl_idx_formal #(
                             3'(dut.u_lane1.lane_valid_p2) + 3'(dut.u_lane1.lane_valid_p3));
       h_left : assert (dut.u_lane0.lane_rd_left_q <= 16'(1 << AW) && dut.u_lane1.lane_rd_left_q <= 16'(1 << AW));
       h_model : assert (!known_q || ram_word == model_q);
-      h_read : assert (!check_line_q[0] || ram_rdata == expect_q[0]);
+      h_read : assert (!check_line_q[1] || ram_rdata == expect_q[1]);
       h_raw : assert (!check_line_q[1] || dut.idx_lk_raw_2 == expect_q[1]);
       h_read_family : assert (!check_line_q[0] || (dut.idx_lk_family_1 == watch_family && dut.idx_lk_odd_1 == watch_odd));
-      h_raw_family : assert (!check_line_q[1] || dut.idx_lk_family_2 == watch_family);
+      h_raw_family : assert (!check_line_q[1] || (dut.idx_lk_family_2 == watch_family && dut.idx_lk_odd_2 == watch_odd));
     end
   end
 
