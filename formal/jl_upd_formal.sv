@@ -245,7 +245,9 @@ module jl_upd_formal #(
   // On-chip writes. The chosen lookup is owed by the current command once
   // a write of it completes at or after the lookup's acceptance, and by the
   // previous command once the engine has gone back to idle since then.
-  wire write_done = (prb_done && prb_write) || bf_wr_done || idx_done || bf_init_done || prb_init_done;
+  // an index CHECK operation only reads
+  wire idx_write = idx_req && idx_code != JL_IOP_CHECK;
+  wire write_done = (prb_done && prb_write) || bf_wr_done || (idx_done && idx_write) || bf_init_done || prb_init_done;
   logic prb_write_q;
   logic bf_wr_req_q;
   logic idx_req_q;
@@ -262,14 +264,14 @@ module jl_upd_formal #(
     end else begin
       prb_write_q    <= prb_req && prb_write;
       bf_wr_req_q    <= bf_wr_req;
-      idx_req_q      <= idx_req;
+      idx_req_q      <= idx_write;
       bf_init_req_q  <= bf_init_req;
       prb_init_req_q <= prb_init_req;
     end
   end
 
   wire write_start = (prb_req && prb_write && !prb_write_q) || (bf_wr_req && !bf_wr_req_q) ||
-      (idx_req && !idx_req_q) || (bf_init_req && !bf_init_req_q) || (prb_init_req && !prb_init_req_q);
+      (idx_write && !idx_req_q) || (bf_init_req && !bf_init_req_q) || (prb_init_req && !prb_init_req_q);
   wire engine_idle = (dut.upd_state_q == ST_IDLE);
 
   logic current_q;
