@@ -104,7 +104,9 @@ pnr: $(PNR_DIR)/synth/$(TOP).v
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
+# every row's old text must be on its line before anything runs
 mutants:
+	$(PYTHON) scripts/mutants.py check
 	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --unit-cmd '$(SIM_UNIT_CMD)' --top-cmd '$(SIM_TOP_CMD)' \
 	  --unit-build-cmd '$(SIM_UNIT_BUILD_CMD)' --top-build-cmd '$(SIM_TOP_BUILD_CMD)' \

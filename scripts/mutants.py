@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into the mutant table, or run each against its test."""
+"""Draw one-line RTL faults into the mutant table, check that each row's old text is
+on its line, or run each row against its test."""
 
 import argparse
 import glob
@@ -24,6 +25,7 @@ HEADER = (
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
 NO_TEST = "-"
 WAIVED = "waived"
+MAX_WAIVED = 2
 PROOF = "formal/"
 PROOF_PASS = "PROVED"
 SHARED = {
@@ -287,6 +289,58 @@ def draw(args):
     return 0
 
 
+# line check
+
+def place(row):
+    """Where the row's old text is now: ('ok'|'moved'|'gone'|'ambiguous', line)."""
+    if not os.path.isfile(row["file"]):
+        return "gone", None
+    with open(row["file"]) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    old = normalize(row["old"])
+    if 0 < number <= len(lines) and normalize(lines[number - 1]) == old:
+        return "ok", number
+    matches = [index + 1 for index, text in enumerate(lines) if normalize(text) == old]
+    if not matches:
+        return "gone", None
+    if len(matches) > 1:
+        return "ambiguous", matches
+    return "moved", matches[0]
+
+
+def check(args):
+    rows = read_table(args.table)
+    kept = []
+    problems = 0
+    changed = False
+    for row in rows:
+        state, where = place(row)
+        label = f"{row['id']} {row['file']}:{row['line']}"
+        if state == "moved" and args.fix_lines:
+            print(f"{label}: moved to line {where}, fixed")
+            row["line"] = where
+            changed = True
+        elif state == "moved":
+            print(f"{label}: old text is at line {where}")
+            problems += 1
+        elif state == "gone" and args.drop_gone:
+            print(f"{label}: old text gone, row dropped ({row['class']})")
+            changed = True
+            continue
+        elif state == "gone":
+            print(f"{label}: old text gone")
+            problems += 1
+        elif state == "ambiguous":
+            print(f"{label}: old text not on its line, found at lines {', '.join(map(str, where))}")
+            problems += 1
+        kept.append(row)
+    if changed:
+        write_table(args.table, kept)
+    print(f"{len(kept)} rows, {problems} not on their line")
+    return 1 if problems else 0
+
+
 # run
 
 def find_test(name, args):
@@ -353,12 +407,8 @@ def apply(row, folder):
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"])
-    old = normalize(row["old"])
-    if not (0 < number <= len(lines) and normalize(lines[number - 1]) == old):
-        matches = [i + 1 for i, text in enumerate(lines) if normalize(text) == old]
-        if len(matches) != 1:
-            return f"old text not found at {row['file']}:{number}"
-        number = matches[0]
+    if not (0 < number <= len(lines) and normalize(lines[number - 1]) == normalize(row["old"])):
+        return f"old text not at {row['file']}:{number}"
     text = lines[number - 1]
     indent = text[: len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"]
@@ -445,8 +495,11 @@ def run(args):
         print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}", flush=True)
         return row, status, seconds, detail
 
+    # Proofs take longest, so they start first; results keep the table order.
+    order = sorted(rows, key=lambda row: not row["test"].startswith(PROOF))
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(task, rows))
+        done = {row["id"]: result for row, result in zip(order, pool.map(task, order))}
+    results = [done[row["id"]] for row in rows]
 
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:
         handle.write("id\tunit\ttest\tstatus\tseconds\tdetail\n")
@@ -458,6 +511,9 @@ def run(args):
     print("  ".join(f"{status} {count}" for status, count in sorted(counts.items())))
     good = counts.get("killed", 0) + counts.get("proved", 0) + counts.get("waived", 0)
     print(f"{good} passed, {len(results) - good} failed")
+    if counts.get("waived", 0) > MAX_WAIVED:
+        print(f"{counts['waived']} rows waived, at most {MAX_WAIVED} allowed")
+        return 1
     return 0 if good == len(results) else 1
 
 
@@ -482,8 +538,14 @@ def main():
     run_parser.add_argument("--unit-build-cmd", required=True)
     run_parser.add_argument("--top-build-cmd", required=True)
 
+    check_parser = commands.add_parser("check", help="every row's old text is on its line")
+    check_parser.add_argument("--fix-lines", action="store_true",
+                              help="move a row to its old text when that is found once elsewhere")
+    check_parser.add_argument("--drop-gone", action="store_true",
+                              help="drop the rows whose old text is no longer in the file")
+
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "check": check, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":

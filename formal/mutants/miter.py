@@ -2,6 +2,7 @@
 # Run under yosys: yosys -q -y miter.py -- --gold DIR --gate DIR --top MODULE ...
 import argparse
 import fnmatch
+import re
 import sys
 
 from pyosys import libyosys as ys
@@ -16,16 +17,19 @@ def parse():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--free", action="append", default=[],
                         help="NAME[:MSB:LSB][@WHEN]: register bits left out of the equality "
-                        "checks, or checked only while the golden 1-bit signal WHEN is high "
-                        "(WHEN 'run': reset was high in this and the previous cycle)")
+                        "checks, or checked only while WHEN holds in the golden copy: terms "
+                        "joined by '&', each a 1-bit signal (NAME high, !NAME low), "
+                        "SIGNAL!=VALUE, or 'run' (reset was high in this and the previous cycle)")
     parser.add_argument("--zero", action="append", default=[],
                         help="input bits assumed zero, as PORT:MSB:LSB, or a whole input PORT tied to zero")
+    parser.add_argument("--hold", action="append", default=[],
+                        help="SystemVerilog file of invariants, bound into the golden copy only")
     parser.add_argument("--out", required=True)
     return parser.parse_args(sys.argv[1:])
 
 
-def build(design, label, folder, args):
-    files = " ".join(f"{folder}/{name}" for name in args.files.split(","))
+def build(design, label, folder, args, extra=()):
+    files = " ".join([f"{folder}/{name}" for name in args.files.split(",")] + list(extra))
     params = " ".join(f"-G {item}" for item in args.param)
     ys.run_pass(f"read_slang -I{folder}/include --unroll-limit=100000 {files} --top {args.top} {params}", design)
     ys.run_pass(f"hierarchy -top {args.top}", design)
@@ -44,10 +48,30 @@ def sig_of(module, name, width, offset=0):
     return ys.SigSpec(wire, offset, width)
 
 
+def condition_of(module, term, run, label):
+    """One term of a free register's check condition, on the golden copy."""
+    if term == "run":
+        return ys.SigSpec(run)
+    if "!=" in term:
+        name, value = term.split("!=")
+        wire = module.wire(ys.IdString(f"\\gold.{name}"))
+        if wire is None:
+            sys.exit(f"miter.py: no golden signal {name}")
+        constant = ys.SigSpec(ys.Const(int(value, 0), wire.width))
+        return module.Ne(ys.IdString(f"$miter_when_{label}"), ys.SigSpec(wire), constant)
+    name = term[1:] if term.startswith("!") else term
+    signal = sig_of(module, f"\\gold.{name}", 1)
+    if signal is None:
+        sys.exit(f"miter.py: no golden signal {name}")
+    if term.startswith("!"):
+        return module.Not(ys.IdString(f"$miter_when_{label}"), signal)
+    return signal
+
+
 def main():
     args = parse()
     design = ys.Design()
-    build(design, "gold", args.gold, args)
+    build(design, "gold", args.gold, args, args.hold)
     ys.run_pass("design -stash gold_design", design)
     build(design, "gate", args.gate, args)
     ys.run_pass("design -copy-from gold_design -as gold gold", design)
@@ -93,14 +117,12 @@ def main():
         bits = None
         if len(fields) == 3:
             bits = set(range(int(fields[2]), int(fields[1]) + 1))
-        if when == "run":
-            condition = ys.SigSpec(run)
-        elif when:
-            condition = sig_of(module, f"\\gold.{when}", 1)
-            if condition is None:
-                sys.exit(f"miter.py: no golden signal {when}")
-        else:
-            condition = None
+        condition = None
+        for term in when.split("&") if when else []:
+            label = f"{len(free)}_" + re.sub(r"\W", "_", term)
+            signal = condition_of(module, term, run, label)
+            condition = signal if condition is None else module.And(
+                ys.IdString(f"$miter_when_{label}_and"), condition, signal)
         free[f"\\gate.{fields[0]}"] = (bits, condition)
     unused = set(free)
 
@@ -152,9 +174,13 @@ def main():
             entry = free.get(pattern)
             if entry is not None and (entry[0] is None or bit.offset in entry[0]):
                 unused.discard(pattern)
-                module.connect(q.extract(index, 1), shown.extract(index, 1))
                 if entry[1] is None:
+                    module.connect(q.extract(index, 1), shown.extract(index, 1))
                     continue
+                # A bit checked under a condition shows the golden value while
+                # the condition holds, for the same reason as above.
+                module.addMux(ys.IdString(f"$miter_when_{number}_{index}"), shown.extract(index, 1),
+                              gold.extract(index, 1), entry[1], q.extract(index, 1))
                 key = name
                 groups.setdefault(key, (ys.SigSpec(), ys.SigSpec(), entry[1]))
             else:

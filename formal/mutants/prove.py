@@ -10,7 +10,7 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 SPECS = os.path.join(HERE, "miters.tsv")
-COLUMNS = ["id", "top", "files", "params", "free", "zero", "depth"]
+COLUMNS = ["id", "top", "files", "params", "free", "zero", "hold", "depth"]
 
 SBY = """[options]
 mode prove
@@ -73,6 +73,8 @@ def main():
         command += ["--free", item]
     for item in listed(spec["zero"]):
         command += ["--zero", item]
+    for item in listed(spec["hold"]):
+        command += ["--hold", os.path.join(HERE, item)]
     built = subprocess.run(command, cwd=work, env=dict(os.environ, TMPDIR="/tmp"))
     if built.returncode != 0 or not os.path.isfile(miter):
         print(f"{args.mutant}: miter build failed ({work}/miter.log)")
