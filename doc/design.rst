@@ -633,10 +633,11 @@ An unloaded lookup with one probe takes 14 cycles from acceptance to
 lookup adds 3 cycles. The probe and release rows are checked cycle by cycle
 by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``);
 the total is their sum with the front end and a filter stage of 5 cycles.
-With the filter stage of 7 cycles an unloaded one-probe lookup was measured
-at 16 cycles in a top-level run of ``t_smoke``. A lookup with no positive
-length spends one cycle in ``jl_rob`` after ``bf_rob_valid``, and was
-measured at 9 cycles in the same run. It leaves ``jl_bf`` before the point
+With the filter stage of 7 cycles an unloaded one-probe lookup took 16
+cycles in a top-level run of ``t_smoke`` (seed 2), measured once by a
+latency monitor that is not part of the testbench, so no make target
+repeats it. A lookup with no positive length spends one cycle in ``jl_rob``
+after ``bf_rob_valid``, and took 9 cycles in the same run. It leaves ``jl_bf`` before the point
 at which a lookup with positive lengths reaches ``jl_prb``.
 
 .. list-table::
