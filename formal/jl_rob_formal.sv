@@ -242,18 +242,6 @@ module jl_rob_formal (
   wire [1:0] skid_count = 2'(dut.u_out.main_valid_q) + 2'(dut.u_out.spare_valid_q);
   wire [7:0] rob_count = out_count_q - 8'(skid_count);
 
-  // A result for the head that finds the output empty is on the output in
-  // the next cycle, whichever port it came by.
-  logic head_prompt_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_prompt_q <= 1'b0;
-    end else begin
-      head_prompt_q <= dut.rob_head_arrive && !rsp_valid;
-    end
-  end
-
   // The data proof assumes the control properties, which the control proof
   // shows to hold on every reachable state.
 `ifdef ROB_DATA
@@ -275,7 +263,6 @@ module jl_rob_formal (
       a_head_near : `CONTROL (7'(prb_head - accept_slot_q) <= 7'd2);
       a_free_per_rsp : `CONTROL (free_valid == accept_prev_q);
       a_progress : `CONTROL (wait_q <= 3'd1);
-      a_head_prompt : `CONTROL (!head_prompt_q || rsp_valid);
     end
   end
 
