@@ -24,13 +24,14 @@ Units
    * - ``jl_req``
      - intake, reorder-slot allocation against 128 credits, probe-work
        credits, index address, filter hashes for every candidate length,
-       held intake cycles for the engine
+       the same-lookup compare, held intake cycles for the engine
    * - ``jl_idx``
      - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
        correction, and the engine's walk port
    * - ``jl_bf``
-     - query expansion, 32 filter banks with per-bank queues, reassembly of
-       each lookup's positive lengths in order
+     - packing of the queried lengths into eight slots, query issue, 32
+       filter banks with coalescing queues, reassembly of each lookup's
+       positive lengths in order, parity reports
    * - ``jl_prb``
      - lookup context by reorder slot, two probe lanes, 8 hash-table banks of
        four way RAMs, entry correction and compare, and the engine's bucket
@@ -66,18 +67,19 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` turns each lookup into one query per set mask bit. Each query's
-rank among the same-bank queries of its lookup is computed in the buffer
-stages, so the expander, which works on the two oldest lookups, only adds
-small ranks. Every bank queue takes up to two queries a cycle. Each bank
-reads one word a cycle, and the read answers every query waiting in that
-bank's queue for the same word, so a stream of identical lookups whose
-lengths share a bank still runs at one lookup a cycle. A query is positive
-when all six of its bits are set or the word's parity is bad. The
-reassembly window holds at least 16 lookups in arrival order with a pending
-and a positive bit per length, and releases the oldest one per cycle once
-its last query has returned. A lookup with no positive length, or with an
-uncorrectable index entry, goes straight to ``jl_rob``.
+``jl_bf`` packs the hashes of the lookup's queried lengths into sixteen
+slots as it arrives, so the input buffer holds 53 bits a query instead of
+48 hashes. A lookup with more than sixteen queried lengths gets its hashes
+again from ``jl_req`` for each further pass of eight. A lookup identical
+to the one before it issues no query and takes that lookup's positive
+lengths. The issue stage sends each slot to its bank, up to two a bank per
+cycle. Each bank reads one word a cycle, the read answers every query
+waiting in the bank for that word, and the bank hands the answers to
+reassembly one a cycle. A query is positive when all six of its bits are
+set or the word's parity is bad. Reassembly holds 16 entries in arrival
+order and releases the oldest lookup once none of its slots is pending. A
+lookup with no positive length, or with an uncorrectable index entry, goes
+straight to ``jl_rob``. The section "Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. A lookup that
@@ -110,8 +112,11 @@ returns ``reserved - popcount(mask)`` when it reads the lookup's mask and
 ``popcount(mask) - popcount(positives)`` when it releases the lookup (all
 that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
 and the lookup's remaining positive lengths when it ends. The pool,
-``PROBE_POOL`` (default 512), bounds the probing queued ahead of any lookup,
-which keeps a lookup positive at every length under 1,024 cycles.
+``PROBE_POOL`` (default 512, and never above 512 because a larger write
+stores 512), bounds the probing queued ahead of any lookup, which keeps a
+lookup positive at every length under 1,024 cycles. A larger pool would let
+more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
+would no longer hold.
 
 Probe loop
 ----------
@@ -472,14 +477,20 @@ jl_req to jl_idx
    cycles, which leaves a cycle with ``req_idx_rd_valid`` low.
 
 jl_req to jl_bf
-   ``req_bf_valid``, ``_slot``, ``_family``, ``_prefix`` (key form) and
+   ``req_bf_valid``, ``_slot``, ``_family``, ``_prefix`` (key form),
    ``_hash`` (48 x 53 bits, length ``17 + i`` at ``[i*53 +: 53]``; for IPv4
-   only ``i < 16`` are meaningful) arrive in the same cycle as
-   ``idx_bf_valid`` and the index result: ``_short_valid``, ``_short_len``,
-   ``_short_nh``, ``_mask`` (48 bits, upper 32 zero for IPv4) and
-   ``_uncorrectable``. ``bf_req_buf_free`` pulses when ``jl_bf`` takes a
-   lookup out of its input buffer; ``jl_req`` admits a lookup only when it
-   holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+   only ``i < 16`` are meaningful) and ``_same`` (48 bits, see "Identical
+   lookups") arrive in the same cycle as ``idx_bf_valid`` and the index
+   result: ``_short_valid``, ``_short_len``, ``_short_nh``, ``_mask`` (48
+   bits, upper 32 zero for IPv4) and ``_uncorrectable``.
+   ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
+   the input buffer or straight from the input. ``jl_req`` admits a lookup
+   only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+   ``bf_req_replay_valid`` (registered, one cycle) with ``_family`` and
+   ``_prefix`` asks for a lookup's hashes again. ``jl_req`` refuses intake
+   in that cycle, sends the prefix down its hash stages in the gap, and
+   raises ``req_bf_replay`` with the hashes on ``req_bf_hash`` four cycles
+   later, in a cycle without ``req_bf_valid``.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
@@ -523,19 +534,32 @@ jl_upd to jl_idx
    SHORT_MOD writes ``_nh`` where it is valid with length ``_len``. MASK_SET
    and MASK_CLR set or clear mask bit ``_mask_idx`` of entry ``_top16``.
    Mask bits are never changed by a walk. An entry that reads with an
-   uncorrectable error is left as it is and logged. The walk uses every
-   cycle in which no lookup reads the RAM it needs. A read and the write of
-   the same entry are separate RAM cycles, and a held cycle writes one
-   entry and reads the next, which is in the other RAM.
+   uncorrectable error is left as it is, logged and reported for repair.
+   CHECK reads entry ``_top16`` and returns ``idx_upd_op_bad`` with
+   ``done``, set when the entry read with an uncorrectable error. WRITE
+   ignores what it reads and writes entry ``_top16`` whole with fresh check
+   bits: short part (``_cover_valid``, and ``_cover_len`` and ``_cover_nh``,
+   which are written as 0 when ``_cover_valid`` is clear) and mask
+   ``_mask`` (bits 15:0 for IPv4). CHECK and WRITE neither log nor report
+   the entry. The walk uses every cycle in which no lookup reads the RAM it
+   needs. A read and the write of the same entry are separate RAM cycles,
+   and a held cycle writes one entry and reads the next, which is in the
+   other RAM.
+
+jl_idx to jl_upd
+   ``idx_upd_bad_valid`` with ``_family`` and ``_top16``, and
+   ``upd_idx_bad_ready``, is the queue of index entries that read with an
+   uncorrectable error (see Index repair).
 
 jl_upd to jl_bf
    ``upd_bf_wr_req`` writes word ``_word`` of bank ``_bank`` with ``_data``
    and its parity, in a cycle the bank does not read, or ahead of the queue
    after 16 cycles of waiting. ``upd_bf_init_req`` writes every word of
    every bank to 0. ``bf_upd_perr_*`` is a valid/ready queue of words that
-   read with bad parity; ``jl_bf`` drops a report when its queue of 4 is
-   full, and the engine rewrites each reported word from its counter beat
-   between commands.
+   read with bad parity, and the engine rewrites each reported word from
+   its counter beat between commands (see Index repair for the order of
+   jobs). A word whose report cannot be queued is reported again the next
+   time a lookup reads it (see "Parity").
 
 jl_upd to jl_prb
    ``upd_prb_req`` with ``_write`` clear reads bucket ``_bucket`` of bank
@@ -565,6 +589,360 @@ Error records and statistics
    in 31:0, as in interface.rst) carries at most one record per unit per
    cycle; ``*_err_drop`` pulses for a further error in the same cycle.
    ``*_stat_*`` are per-cycle event counts that ``jl_csr`` accumulates.
+
+Filter stage
+------------
+
+The filter stage (``jl_bf``) takes one lookup a cycle from the front end
+and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
+or to ``jl_rob`` when it has none. It is built from seven parts, one module
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - module
+     - contents
+   * - pack
+     - ``jl_bf_pack``, ``jl_bf_rank``
+     - length ranks, slot selection, the identical-lookup check,
+       probe-work return at the mask
+   * - input buffer
+     - ``jl_bf_buf``
+     - 8 packed lookups, in order
+   * - issue
+     - ``jl_bf_issue``
+     - the window, the spill register, bank grants, 64 staging ports, bank
+       room
+   * - bank (x32)
+     - ``jl_bf_bank``
+     - 4-entry queue, read pick and coalescing, held word, one tester, one
+       answer port; the RAM beside it
+   * - reassembly
+     - ``jl_bf_reasm``
+     - 16 entries with slot state, release, probe-work return at release
+   * - parity
+     - ``jl_bf_perr``
+     - error log, dropped-record count, repair reports
+   * - top
+     - ``jl_bf``
+     - replay queue and pass register, engine writes and initialisation,
+       statistics, buffer and probe-work credits
+
+Packing
+~~~~~~~
+
+A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
+``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
+bits that belong to the family (the low 16 for IPv4), none when the entry
+is uncorrectable. ``jl_bf_rank`` gives every queried length its rank, the
+number of queried lengths above it, counted in six groups of eight and
+summed over the groups above. ``jl_bf_pack`` puts the hash (53 bits: bank,
+word, six bit positions) of rank j into slot j, for ranks 0 to 15. Rank r
+belongs to reassembly entry r / 8 of the lookup, slot r mod 8.
+
+The packed record is the context (slot, family, prefix, short match,
+uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
+(16 x 53), sixteen slot-valid bits, the follower bit, the number of
+reassembly entries (span, 1 to 6) and the number of queried lengths, 1,021
+bits in all. It goes straight into the window when the window takes a
+lookup in that cycle and the buffer is empty, and into the buffer
+otherwise. ``jl_bf_pack`` also returns ``reserved - popcount(mask)``
+probe-work credits one cycle later.
+
+Sixteen slots cover every IPv4 lookup and the thirteen IPv6 lengths above
+/16 of the performance tests' route mix. With eight slots, 13% of the
+lookups of ``t_perf_lookup`` (reduced size) needed a further pass, which
+held the rate at 0.78.
+
+Further passes. Every queried length is tested. When the window takes a
+lookup with more than sixteen queried lengths, its prefix, family, mask,
+first reassembly entry and span go into a two-entry replay queue (the
+window does not take such a lookup while the queue is full). The queue head
+asks ``jl_req`` for the hashes of pass 2, and four cycles later the
+returning hashes go through the same pack logic with ranks 16 to 23
+selected into slots 0 to 7. These slots wait in the pass register, which
+the window takes ahead of the buffer, and the next pass is asked for once
+the window has taken it. A pass costs one refused intake cycle and about
+six cycles, so a lookup with n > 16 queried lengths is released about
+``6 * (ceil(n/8) - 2)`` cycles later than one with sixteen, and a run of
+such lookups goes at about one lookup in that many cycles.
+
+Identical lookups
+~~~~~~~~~~~~~~~~~
+
+Back-to-back lookups of one flow are common, and a stream of one address
+whose /16 has three lengths in one bank would need three reads of that bank
+per lookup. A lookup therefore borrows the filter answers of the lookup
+that arrived just before it (the leader) when all of the following hold:
+
+* both have the same family and the same non-empty queried-length mask,
+* their prefixes agree on the top L bits, where L is the longest queried
+  length,
+* no engine write request was up in any cycle from the leader's acceptance
+  to the follower's acceptance, both included.
+
+``jl_req`` computes ``req_bf_same``: bit ``i`` is set when the family
+matches the previous accepted lookup, the prefixes agree on their top
+``17 + i`` bits, and the previous acceptance and this one lie in a quiet
+interval. The quiet flag is a register set at each acceptance and cleared
+in any cycle in which ``upd_idx_op_req``, ``upd_bf_wr_req``,
+``upd_bf_init_req``, ``upd_prb_req`` with ``upd_prb_write`` set, or
+``upd_prb_init_req`` is high. ``jl_bf_pack`` keeps the previous lookup's
+queried mask and marks the lookup a follower when the masks are equal and
+non-zero and ``same`` covers every queried length. A follower issues no
+query, has no pending slot, and when it reaches the head of reassembly it
+is released with the positive set of the lookup released just before it,
+which is its leader. Followers chain: in a stream of identical lookups only
+the first issues queries. The query statistic counts a follower's lengths
+as queries, answered by its leader's reads. Followers borrow filter
+answers only, and every lookup of the stream still probes the hash table.
+
+Why this cannot produce a third answer. A request level is high from
+before the unit's RAM write until after its ``done``, so a cycle without
+any of the five levels high has no on-chip engine write. For a chain
+leader, followers 1 to n, no such write happened between the leader's
+acceptance and the last follower's acceptance. Every filter read of the
+leader happens after the leader's acceptance. A read before the follower's
+acceptance therefore returned what a read at the follower's acceptance
+would have returned, and a read after it falls inside the follower's own
+lifetime, which ends after the leader's. So the follower's answer is built
+from the index entry, filter words and hash buckets as they stood at
+times within its own lifetime, as for any other lookup. The fence bounds
+that lifetime to at most one command's writes, and the write orders keep
+every valid hash entry covered by its mask bit and filter bits at every
+instant, so each partial view gives the answer before or after that
+command. The rule is conservative: an index walk or a bucket write keeps
+the next lookup of a stream from borrowing even when it touches another
+/16 or bucket, and the stream then issues queries for one lookup.
+
+Issue
+~~~~~
+
+The window holds one lookup (or one further pass) with its slots and a
+pending bit per slot. A slot's rank in its bank is the number of pending
+slots below it that go to the same bank, plus one when the spill register
+holds a slot of that bank. In each cycle a slot issues when its rank is 0
+and its bank has room for one, or its rank is 1 and its bank has room for
+two. Port ``p`` of bank ``b`` is driven by the spill (port 0) or the slot
+of bank ``b`` and rank ``p``, an AND-OR over seventeen sources, and the
+port is registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits:
+word, bit positions, reassembly entry and slot).
+
+The window takes the next lookup in the same cycle when no slot is left,
+or when one slot is left and the spill register is free or issues in that
+cycle; the leftover slot then moves to the spill register. A lookup
+therefore stays a second cycle only when two or more slots are left over.
+With k queried lengths spread uniformly over 32 banks, some bank gets
+three or more with probability 0.0093 (k = 5), 0.0182 (k = 6), 0.0310
+(k = 7) and 0.0484 (k = 8), which would cap a one-lookup window without a
+spill at 0.991 to 0.954 lookups a cycle. With the spill the window stalls
+only when two slots are left over (four in one bank, two triples, or a
+pair in the bank of the spill's slot), about 0.2% of lookups at k = 8 and
+0.02% at k = 5. A full bank or a full reassembly holds the window. The
+buffer then fills, and ``jl_req`` stops when its eight credits are gone.
+
+The issue stage keeps a room count per bank (0 to 4), less the queries
+issued and plus the entry the bank freed, which reaches it one cycle late.
+
+Bank
+~~~~
+
+Each bank holds up to 4 queries, each in a state: waiting or read. In a
+cycle in which the bank may read, the oldest waiting query (an incoming
+one when none waits) gives the word, and every waiting or incoming query
+for that word becomes read. The RAM is addressed straight from this pick,
+so a query that finds its bank idle is read in the cycle it arrives. The
+read word (65 bits with parity) is tested in the next cycle and also kept
+in the bank's held-word register. Each cycle the bank answers its
+lowest-numbered read query, by selecting the six bits of the word (RAM
+output in the first cycle of a group, held word after) and ANDing them; a
+bad parity makes the answer positive. An answer is (valid, positive,
+reassembly entry, slot), registered at the bank, and its entry is freed.
+The bank may read when at most one read query remains to be answered, so a
+new word reaches the tester only after the previous group is done. A group
+of g queries therefore takes g cycles. A bank answers one query a cycle,
+which matches the one word it reads a cycle, and coalescing saves reads
+and RAM power rather than answer slots.
+
+An engine write takes the RAM in a cycle in which the bank does not read,
+or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
+writes every word of every bank and blocks reads while it runs. A write
+never changes a group that has been read, because its answers come from
+the held word.
+
+Reassembly
+~~~~~~~~~~
+
+Reassembly is a ring of 16 entries in arrival order. A lookup takes one
+entry per eight queried lengths (at least one), all allocated when the
+window takes it, so its entries are adjacent and a further pass finds its
+entry waiting. The first entry holds the context, the queried-length mask,
+the follower bit, the span and the number of queried lengths. Every entry
+holds a pending and a positive bit per slot, set for its slots at
+allocation. The 32 answer ports set and clear these bits through a decode
+of their 7-bit tag (entry, slot). The head lookup is released when none of
+its entries has a pending slot, counting this cycle's answers, so a lookup
+leaves in the cycle its last answer arrives. The positive bit of each
+queried length is the slot bit at its rank (recomputed from the mask), or
+for a follower the positive set of the lookup released before. The release
+registers drive ``bf_prb_*`` or ``bf_rob_*``.
+
+Release runs at one lookup a cycle, the arrival rate, so a delay of one
+lookup (two words in one bank, a spilled slot) would otherwise stay in the
+pipeline for every lookup behind it. When the head goes to ``jl_prb`` and
+the next lookup has a single entry, is not a follower, has all its answers
+and no positive slot, the next lookup goes to ``jl_rob`` in the same cycle.
+The two ports then carry different slots, and the probe result is the
+older one. A later pipeline stage returns ``popcount(mask) -
+popcount(positive)`` probe-work credits for a lookup to ``jl_prb`` and
+``popcount(mask)`` for one to ``jl_rob``, and counts the positives. A cycle
+can return more credits than ``bf_req_pcredit_ret`` carries (127); the
+excess goes out in the next cycle.
+
+Parity
+~~~~~~
+
+A read with bad parity is one error, raised once, in the cycle the word
+leaves the RAM. The answers of its group all test positive, also those
+answered from the held word later, but they raise nothing more. The error
+of the lowest-numbered bank is logged on ``bf_err_valid``, and the other
+errors of the same cycle are counted on ``bf_err_drops`` (6 bits), which
+``jl_csr`` adds into the statistic at 0x18C.
+
+For repair, each bank has one pending report (word address). A bad read
+fills it when it is empty, and a round-robin pick moves one pending report
+a cycle into the 4-entry queue to ``jl_upd``. A bad read that finds its
+bank's report taken by another word is not queued. The word is still bad,
+and every read of it answers positive and is reported again, so it is
+queued at a later read. A word that is never read again is never repaired,
+and no lookup uses it. The queue itself never drops. A word can be queued
+twice, and the engine then rewrites it twice from the same counters.
+
+Latency
+~~~~~~~
+
+An unloaded lookup takes 5 cycles from ``idx_bf_valid`` to
+``bf_prb_valid`` when no two of its queried words share a bank, and one
+more cycle for each further query in one bank, because a bank reads one
+word and answers one query a cycle. A lookup with no query reaches
+``bf_rob_valid`` in 2. Further passes add about six cycles each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - pack, into the window (register)
+   * - t+1
+     - grant and select, staging register
+   * - t+2
+     - bank pick, RAM read
+   * - t+3
+     - test, answer register
+   * - t+4
+     - reassembly update and release, output register
+   * - t+5
+     - ``bf_prb_valid``
+
+At one lookup offered a cycle the delays above are not all drained between
+lookups, so a loaded lookup spends a few cycles more in the stage than an
+unloaded one. ``t_perf_lookup`` at reduced size (from ``make test``) gave a
+median lookup latency of 31 cycles, against a target of 24, and a 99.9th
+percentile of 36.
+
+Full queues
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - when full
+   * - input buffer (8)
+     - never overflows: ``jl_req`` admits a lookup only with a credit
+   * - window (1) and spill (1)
+     - the next lookup waits in the buffer
+   * - bank queue (4)
+     - the slot waits in the window
+   * - answers (1 a bank)
+     - the bank does not read until at most one answer remains
+   * - reassembly (16)
+     - the window does not take a lookup whose span does not fit
+   * - replay queue (2)
+     - the window does not take a lookup with more than sixteen lengths
+   * - repair report (1 a bank, queue of 4)
+     - the word is reported again at its next read
+   * - error log (1 a cycle)
+     - further errors of the cycle counted in ``bf_err_drops``
+
+Cell budget
+~~~~~~~~~~~
+
+The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
+12). The budget below was set before the RTL, for eight slots and 8-entry
+banks with two answers a cycle, with the input buffer share raised after
+review. That design synthesized to 215,745 cells, and with eight slots
+``t_perf_lookup`` ran at 0.78 lookups a cycle. Sixteen slots fixed the rate
+and grew pack, buffer and issue; 4-entry banks answering one query a cycle
+paid for it. The measured column is the synthesis of jl_bf alone at full
+size (``tools/synth.tcl`` with ``SYNTH_TOP=jl_bf`` and the parts kept as
+units, the SDC without its ``current_design`` line). The top line counts the
+128 RAM macro instances of the 32 banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - budget (cells)
+     - measured (cells)
+     - main cost
+   * - pack
+     - 17,000
+     - 24,949
+     - 16 slots x 53 bits, 48-way select; length ranks
+   * - input buffer
+     - 12,000
+     - 29,905
+     - 8 x 1,021 bits and the head select
+   * - issue
+     - 28,000
+     - 39,352
+     - 64 ports x 17 sources x 55 bits, staging, window, spill
+   * - banks (32)
+     - 90,000
+     - 58,901
+     - about 1,840 a bank: queue 4 x 55 bits, age order, word compare,
+       held word, one tester of six 64-way selects
+   * - reassembly
+     - 30,000
+     - 27,734
+     - 32 answer ports decoded onto 16 x 8 slots, 16 x 172 bits of state,
+       release ranks, the paired release
+   * - parity
+     - 10,000 (with top)
+     - 2,637
+     - parity log and reports
+   * - top
+     -
+     - 5,447
+     - replay queue and pass register, engine ports, statistics, 128 RAM
+       macros
+   * - total
+     - 187,000
+     - 188,925
+     -
+
+The same synthesis with the hierarchy flattened (``SYNTH_UNITS`` empty)
+gives 179,651 cells. Its worst setup slack is -586 ps, on the path from
+the ``req_bf_replay`` and hash inputs through the rank count and slot
+select into the window and buffer registers, with the SDC's 500 ps input
+delay on every port. In ``jl_top`` these inputs come from registers in
+``jl_req`` and ``jl_idx``, but the pack path is still the stage's timing
+risk. The banks meet the clock (worst slack +46 ps, RAM output to the
+answer register).
 
 Update engine
 -------------
@@ -625,6 +1003,172 @@ an outstanding write waits for its response. Each beat a command changes is
 read and written once, even when several of the route's six filter bits
 share a word.
 
+Index repair
+------------
+
+An index entry that reads with an uncorrectable error cannot be corrected
+from its check bits, but everything it holds can be derived again from state
+the engine owns. Its mask is the set of nonzero length counts of its family
+and /16 in counter memory, and its short part is the longest route of length
+16 or less that covers the /16, which the hash table holds. The engine
+rebuilds such an entry between commands and writes it back whole, in the way
+it rewrites a filter word with bad parity. Until then every lookup under the
+/16 is answered with the error flag.
+
+Detection and the report queue
+   ``jl_idx`` reports every uncorrectable read of an entry by a lookup, and
+   by a walk or mask update, as (family, /16) into a valid/ready queue of
+   four (``idx_upd_bad_*``, in ``jl_idx_bad``). At most one report enters
+   per cycle: of the lookup's, lane 0's and lane 1's, in that order, the
+   first that is not already queued. A report equal to one already queued
+   is not queued again, so a stream of lookups to one bad /16 takes one
+   place. A report that finds the queue full, or loses to another in the
+   same cycle, is dropped. It is not lost for good: the entry stays
+   uncorrectable, and the next lookup or walk that reads it reports it
+   again. An entry that is never read again affects no answer. The error
+   record is logged as before, whether or not the report is queued. INIT
+   empties the queue, since every entry is rewritten.
+
+Choosing the next job
+   The engine has two kinds of background job, the rewrite of a filter word
+   reported with bad parity and the repair of an index entry. It starts one
+   only from its idle state, never inside a command, so no command's writes
+   fall between a job's reads and its write. ``jl_upd_fix`` makes the choice
+   in the idle state:
+
+   #. Initialisation, when requested, goes first.
+   #. A waiting command goes next if a background job has run since the
+      last command was accepted (``job_yield_q``).
+   #. Otherwise a background job runs if one is available. When both kinds
+      are, they take turns (``job_turn_fix_q``).
+   #. Otherwise the waiting command is accepted.
+
+   So while a command waits, at most one background job runs before it, and
+   neither kind of report can hold off the other or the commands, however
+   fast the reports come. A command that arrives during a job waits for it
+   to finish, which ``s_cmd_tready`` shows. A repair is taken from the retry
+   slot when its wait has run out, otherwise from the head of the queue. A
+   queued report of the entry in the retry slot is popped and discarded.
+
+   A parity report of the word that was rewritten last, arriving within
+   ``JL_FIX_RETRY_WAIT`` (1,024) cycles of the end of that rewrite, is also
+   popped and discarded. ``jl_bf`` keeps refilling its queue while a bad
+   word is read, so such a report was most likely made before the rewrite
+   landed. If the word really went bad again, for example with a stuck bit,
+   its queries stay positive, which costs probes but never an answer, and it
+   is rewritten at the next report after the window.
+
+Steps of a repair
+   #. Check. Index op CHECK reads the entry. If it reads without an
+      uncorrectable error the report is stale, because a repair or INIT
+      rewrote the entry after the report was made, and the repair ends
+      there without a write.
+   #. Mask. The engine reads the length counts of the (family, /16), ``n``
+      single beats at ``LCNT_BASE + 256 * (family * 65536 + top16) + 32 *
+      k``, with ``n`` 2 for IPv4 (lengths 17 to 32) and 6 for IPv6 (17 to
+      64), up to four outstanding. Mask bit ``8k + j`` is set when count
+      ``j`` of beat ``k`` (bits ``32j+31:32j``) is nonzero. The reads come
+      first because a counter memory error then ends the repair before the
+      long search.
+   #. Short part. The engine runs the covering search of a short delete
+      with the key (family, L, top16 followed by zeros) at L = 16, 15 down
+      to 0, reading both candidate buckets at each length. The first length
+      with a clean match gives (valid, L, next hop). No match down to 0
+      gives the empty short part (valid 0, length 0, next hop 0).
+   #. Fence. As before a command's first on-chip write, the engine waits
+      until every lookup accepted before the previous on-chip write has its
+      result.
+   #. Write. Index op WRITE writes the entry whole: the short part from
+      step 3 and the mask from step 2, with fresh check bits. Its lane
+      reads the entry first, like any walk, but the read data is ignored
+      (even when uncorrectable); the read only keeps the lane's RAM cycles
+      in the same pattern as a walk.
+   #. Snapshot. The fence snapshot is retaken after the write, as after a
+      parity rewrite, and ``upd_stat_rebuild`` pulses.
+
+Errors and retry
+   A repair fails, and writes nothing, when a length-count read returns
+   SLVERR or DECERR, or when a length in the search has no clean match and
+   an uncorrectable entry in either bucket. That entry might hold the route
+   of that length, and a rebuilt short part could then give a wrong next hop
+   without the error flag, so we leave the index entry bad. The memory error
+   is logged by ``jl_upd_mem`` and sets MEM_ERR and CNT_STALE, and the hash
+   entry is logged by ``jl_prb`` as for any engine read. The failed entry
+   goes to the one-entry retry slot, and its repair starts again
+   ``JL_FIX_RETRY_WAIT`` (1,024) cycles later. The wait keeps a persistent
+   error, such as a hash entry that only Clear entry can mend, from taking
+   the engine away from commands. If the slot is already taken, the failed
+   entry is dropped and is reported again on its next read. A mask is never
+   written from a failed read, because the write step is reached only when
+   all ``n`` responses were OKAY. INIT clears the retry slot.
+
+What a lookup sees
+   Before the write the entry reads uncorrectable. The lookup gets short
+   valid 0 and an empty mask from ``jl_idx``, is answered with the error
+   flag, logs a record and, unless a report of the entry is already queued,
+   reports it. The write is one RAM write of the whole word, and a lookup
+   whose index read comes after it sees the rebuilt entry. No command runs
+   between the check and the write, so the counts and buckets read are
+   those of the current table. The short part is then exactly what the
+   commands would have left, and the mask has a bit for every length with a
+   route, plus bits of counts left too high by counter memory errors, which
+   the specification allows. The engine's own reads of the entry (CHECK and
+   the read of WRITE) are neither logged nor reported again.
+
+Bound from detection to repair
+   Take a report that reaches an idle engine with the queue otherwise empty,
+   no command arriving, no error during the repair, and no on-chip write in
+   the 1,024 cycles before, so the fence is already clear. From the cycle
+   the lookup's error record leaves ``jl_idx`` to the cycle of the RAM
+   write, the repair takes at most
+
+   ``T = 3 + T_check + T_mask(n) + 17 * T_len + 1 + T_write``
+
+   .. list-table::
+      :header-rows: 1
+
+      * - term
+        - bound (cycles)
+        - what it covers
+      * - ``3``
+        - 
+        - report into the queue, job choice
+      * - ``T_check``
+        - ``8 + W``
+        - op request, one lane read, decode, ``done``
+      * - ``T_mask(n)``
+        - ``2n + ceil(n/4) * (M + 1) + 3``
+        - ``n`` reads, one address every two cycles, four outstanding
+      * - ``T_len``
+        - ``18 + 2B``
+        - key hash (4), two bucket reads (``6 + B`` each), compare and
+          decision
+      * - ``1``
+        - 
+        - fence, already clear
+      * - ``T_write``
+        - ``10 + 2W``
+        - op request, lane read, decode, queued write
+
+   ``M`` is the counter memory latency, from the cycle of the read address
+   handshake to the cycle of its data handshake. ``W`` is the wait for a
+   cycle of the entry's index RAM that no lookup uses, 0 without lookups to
+   that RAM and at most ``JL_HOLD_WAIT + WRITE_SHARE + 3`` under full lookup
+   traffic to it. ``B`` is the wait for a hash-table bank, at most
+   ``JL_HOLD_WAIT`` (16). Without lookups and with M = 10, an IPv4 entry is
+   rewritten within ``3 + 8 + 18 + 17 * 18 + 1 + 10 = 346`` cycles and an
+   IPv6 entry within 365. Each report queued ahead adds one repair, a
+   waiting command or parity rewrite adds its own time, and a fence still
+   open after a recent write adds its wait, at most the 1,024-cycle lookup
+   bound.
+
+   A simulation of the whole block with a counter memory of M = 102, whose
+   run is not part of the test suite, gave these times for entries without
+   any short route, so that the search went down to /0: 432 cycles for IPv4
+   (bound 437) and 534 for IPv6 (bound 549). The search took exactly 18
+   cycles per length and the IPv4 mask reads 108. The top-level repair test
+   is to check the bound in the test suite.
+
 Latency and timing as built
 ---------------------------
 
@@ -647,14 +1191,44 @@ at which a lookup with positive lengths reaches ``jl_prb``.
      - cycles
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
-   * - filter ranks, window, bank queue, filter read and test,
-       reassembly
+   * - filter packing, window, bank queue, filter read and test,
+       reassembly (an empty bank queue is read on arrival, and a lookup
+       leaves in the cycle its last answer arrives)
      - 5
    * - probe: key, hash, bank grant, read with raw compare and syndromes
        (cycle 0 to 3 of "Timing of one probe")
      - 4
    * - decision into ``jl_rob`` and the output register
      - 1
+
+Each index RAM is 48 macros (16 rows of 2,048 words, 3 columns) for IPv6
+and 32 for IPv4, and its enable, write enable and address would reach every
+macro of the RAM. ``jl_idx`` therefore gives enable, write enable and
+address a cycle ahead, and the wrapper (``jl_ram_sp`` with ``IN_REG`` set)
+registers them with one copy per macro row. A row's copies load only when
+the request is for that row, so they differ from row to row, synthesis
+keeps them apart, and the pins of idle rows stay still. The walk lanes
+already planned their requests a cycle ahead, so for them only the op code
+and the decoded mask bit moved into registers. A lookup now reads its RAM
+in the cycle after ``jl_req``'s request, and to keep ``JL_IDX_RD_LAT`` at 3
+the read word is selected and corrected in the cycle it leaves the macros
+(218 ps clock to output), where it used to be registered first. The row of
+the read word is selected by AND-OR with one-hot row flags, which load far
+fewer gates each than a binary select. The write data still comes in the
+cycle of the write, from the lane's queue, and drives one macro per row and
+bit.
+
+Synthesis of ``jl_idx`` alone at full size, with the port inputs delayed by
+150 ps as a stand-in for the flops of the sending units, gives a worst
+slack on ideal clocks of -873 ps before this change (lookup select through
+one gate to 49 macro pins) and -101 ps after it (lane write data to 32
+macro pins, an unbuffered net). No enable, write enable or address pin is
+among the ten worst paths. The synthesis tool's own estimate with buffering
+meets the clock in both cases (by 10 ps before, 6 ps after). These runs were
+made with the project's synthesis script outside ``make synth``, because a
+full-size run of the whole block needed more memory than was available.
+The table below is from the last full run, made before the change, and a
+layout has not confirmed either.
 
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro
@@ -669,7 +1243,8 @@ with buffering meets the clock. A layout has not confirmed this.
      - path
    * - ``jl_idx``
      - -1,365
-     - lookup select to the write enable of 48 macros
+     - lookup select to the write enable of 48 macros (before the
+       registered RAM requests above)
    * - ``jl_bf``
      - -159
      - engine write data to the 32 filter banks
@@ -705,4 +1280,6 @@ There is one clock and one active-low reset, asserted asynchronously and
 released through ``jl_rst_sync``. Reset clears all control state but not
 the RAMs. SECDED corrects single-bit errors on every read and flags double
 errors. A bad filter parity makes the query positive, is logged, and the
-word is rewritten from its counters between commands.
+word is rewritten from its counters between commands. An uncorrectable index entry is
+rebuilt from the length counts and the hash table between commands (Index
+repair).

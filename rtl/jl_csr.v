@@ -55,6 +55,7 @@ module jl_csr (
     input wire        idx_err_drop,
     input wire        bf_err_valid,
     input wire [63:0] bf_err_rec,
+    input wire [ 5:0] bf_err_drops,
     input wire        prb_err_valid,
     input wire [63:0] prb_err_rec,
     input wire        prb_err_drop,
@@ -80,6 +81,7 @@ module jl_csr (
     input wire [3:0] upd_stat_code,
     input wire [5:0] upd_stat_moves,
     input wire [2:0] upd_stat_sat,
+    input wire       upd_stat_rebuild,
 
     output wire irq
 );
@@ -115,7 +117,7 @@ module jl_csr (
   localparam [CSR_AW-1:0] RA_LOG_WORD1 = 10'h01B;
   localparam [CSR_AW-1:0] RA_STAT_CTRL = 10'h020;
   localparam [CSR_AW-1:0] RA_STAT_FIRST = 10'h040;
-  localparam [CSR_AW-1:0] RA_STAT_LAST = 10'h063;
+  localparam [CSR_AW-1:0] RA_STAT_LAST = 10'h064;
 
   // constants and reset values
   localparam [31:0] CSR_ID_VALUE = 32'h4A4C504D;
@@ -123,6 +125,7 @@ module jl_csr (
   localparam [31:0] CSR_LCNT_BASE_RESET = 32'h00400000;
   localparam [7:0] CSR_WRITE_SHARE_MIN = 8'd2;
   localparam [JL_POOL_W-1:0] CSR_PROBE_POOL_MIN = 11'd48;
+  localparam [JL_POOL_W-1:0] CSR_PROBE_POOL_MAX = 11'd512;
 
   // CTRL bits
   localparam CTRL_LOOKUP_EN = 0;
@@ -385,7 +388,9 @@ module jl_csr (
             end
           end
           RA_PROBE_POOL: begin
-            csr_probe_pool_q <= csr_wr_merged[JL_POOL_W-1:0];
+            // the lookup bound holds only up to 512 credits, so larger writes store 512
+            csr_probe_pool_q <= (csr_wr_merged[JL_POOL_W-1:0] > CSR_PROBE_POOL_MAX) ?
+                CSR_PROBE_POOL_MAX : csr_wr_merged[JL_POOL_W-1:0];
           end
           RA_FCNT_BASE: begin
             csr_fcnt_base_q <= csr_wr_merged[31:FCNT_LOW];
@@ -596,6 +601,7 @@ module jl_csr (
       .upd_stat_code        (upd_stat_code),
       .upd_stat_moves       (upd_stat_moves),
       .upd_stat_sat         (upd_stat_sat),
+      .upd_stat_rebuild     (upd_stat_rebuild),
       .log_idx_corr         (csr_log_idx_corr),
       .log_idx_uncorr       (csr_log_idx_uncorr),
       .log_ht_corr          (csr_log_ht_corr),
@@ -604,6 +610,7 @@ module jl_csr (
       .log_mem              (csr_log_mem),
       .idx_err_drop         (idx_err_drop),
       .prb_err_drop         (prb_err_drop),
+      .bf_err_drops         (bf_err_drops),
       .stats_rd_index       (csr_ar_addr_q[5:0]),
       .stats_rd_data        (csr_stats_rd_data)
   );

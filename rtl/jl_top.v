@@ -136,6 +136,11 @@ module jl_top #(
   wire                          req_bf_family;
   wire [        JL_PFX_W-1:0]   req_bf_prefix;
   wire [JL_NLONG*JL_H_BF_W-1:0] req_bf_hash;
+  wire [        JL_NLONG-1:0]   req_bf_same;
+  wire                          req_bf_replay;
+  wire                          bf_req_replay_valid;
+  wire                          bf_req_replay_family;
+  wire [        JL_PFX_W-1:0]   bf_req_replay_prefix;
   wire                          idx_bf_valid;
   wire                          idx_bf_short_valid;
   wire [       JL_SLEN_W-1:0]   idx_bf_short_len;
@@ -183,6 +188,12 @@ module jl_top #(
   wire [         JL_NH_W-1:0]   upd_idx_op_cover_nh;
   wire [       JL_LIDX_W-1:0]   upd_idx_op_mask_idx;
   wire                          idx_upd_op_done;
+  wire [        JL_NLONG-1:0]   upd_idx_op_mask;
+  wire                          idx_upd_op_bad;
+  wire                          idx_upd_bad_valid;
+  wire                          upd_idx_bad_ready;
+  wire                          idx_upd_bad_family;
+  wire [        JL_TOP_W-1:0]   idx_upd_bad_top16;
 
   // engine port of jl_bf
   wire                          upd_bf_init_req;
@@ -215,6 +226,7 @@ module jl_top #(
   wire [                63:0]   idx_err_rec;
   wire                          bf_err_valid;
   wire [                63:0]   bf_err_rec;
+  wire [                 5:0]   bf_err_drops;
   wire                          prb_err_valid;
   wire [                63:0]   prb_err_rec;
   wire                          upd_err_valid;
@@ -241,6 +253,7 @@ module jl_top #(
   wire [                 3:0]   upd_stat_code;
   wire [                 5:0]   upd_stat_moves;
   wire [                 2:0]   upd_stat_sat;
+  wire                          upd_stat_rebuild;
 
   jl_rst_sync u_rst_sync (
       .clk       (clk),
@@ -266,15 +279,26 @@ module jl_top #(
       .bf_req_pcredit_ret   (bf_req_pcredit_ret),
       .prb_req_pcredit_ret  (prb_req_pcredit_ret),
       .bf_req_buf_free      (bf_req_buf_free),
+      .bf_req_replay_valid  (bf_req_replay_valid),
+      .bf_req_replay_family (bf_req_replay_family),
+      .bf_req_replay_prefix (bf_req_replay_prefix),
       .req_idx_rd_valid     (req_idx_rd_valid),
       .req_idx_rd_family    (req_idx_rd_family),
       .req_idx_rd_top16     (req_idx_rd_top16),
       .idx_req_hold_req     (idx_req_hold_req),
+      .upd_idx_op_req       (upd_idx_op_req),
+      .upd_bf_wr_req        (upd_bf_wr_req),
+      .upd_bf_init_req      (upd_bf_init_req),
+      .upd_prb_req          (upd_prb_req),
+      .upd_prb_write        (upd_prb_write),
+      .upd_prb_init_req     (upd_prb_init_req),
       .req_bf_valid         (req_bf_valid),
       .req_bf_slot          (req_bf_slot),
       .req_bf_family        (req_bf_family),
       .req_bf_prefix        (req_bf_prefix),
       .req_bf_hash          (req_bf_hash),
+      .req_bf_same          (req_bf_same),
+      .req_bf_replay        (req_bf_replay),
       .req_stat_accept      (req_stat_accept),
       .req_stat_hold        (req_stat_hold),
       .req_stat_stall_slot  (req_stat_stall_slot),
@@ -308,7 +332,13 @@ module jl_top #(
       .upd_idx_op_cover_len  (upd_idx_op_cover_len),
       .upd_idx_op_cover_nh   (upd_idx_op_cover_nh),
       .upd_idx_op_mask_idx   (upd_idx_op_mask_idx),
+      .upd_idx_op_mask       (upd_idx_op_mask),
       .idx_upd_op_done       (idx_upd_op_done),
+      .idx_upd_op_bad        (idx_upd_op_bad),
+      .idx_upd_bad_valid     (idx_upd_bad_valid),
+      .upd_idx_bad_ready     (upd_idx_bad_ready),
+      .idx_upd_bad_family    (idx_upd_bad_family),
+      .idx_upd_bad_top16     (idx_upd_bad_top16),
       .idx_err_valid         (idx_err_valid),
       .idx_err_rec           (idx_err_rec),
       .idx_err_drop          (idx_err_drop)
@@ -324,6 +354,8 @@ module jl_top #(
       .req_bf_family       (req_bf_family),
       .req_bf_prefix       (req_bf_prefix),
       .req_bf_hash         (req_bf_hash),
+      .req_bf_same         (req_bf_same),
+      .req_bf_replay       (req_bf_replay),
       .idx_bf_valid        (idx_bf_valid),
       .idx_bf_short_valid  (idx_bf_short_valid),
       .idx_bf_short_len    (idx_bf_short_len),
@@ -332,6 +364,9 @@ module jl_top #(
       .idx_bf_uncorrectable(idx_bf_uncorrectable),
       .bf_req_buf_free     (bf_req_buf_free),
       .bf_req_pcredit_ret  (bf_req_pcredit_ret),
+      .bf_req_replay_valid (bf_req_replay_valid),
+      .bf_req_replay_family(bf_req_replay_family),
+      .bf_req_replay_prefix(bf_req_replay_prefix),
       .bf_prb_valid        (bf_prb_valid),
       .bf_prb_slot         (bf_prb_slot),
       .bf_prb_family       (bf_prb_family),
@@ -358,6 +393,7 @@ module jl_top #(
       .bf_upd_perr_word    (bf_upd_perr_word),
       .bf_err_valid        (bf_err_valid),
       .bf_err_rec          (bf_err_rec),
+      .bf_err_drops        (bf_err_drops),
       .bf_stat_queries     (bf_stat_queries),
       .bf_stat_positives   (bf_stat_positives),
       .bf_stat_bypass      (bf_stat_bypass)
@@ -506,7 +542,13 @@ module jl_top #(
       .upd_idx_op_cover_len  (upd_idx_op_cover_len),
       .upd_idx_op_cover_nh   (upd_idx_op_cover_nh),
       .upd_idx_op_mask_idx   (upd_idx_op_mask_idx),
+      .upd_idx_op_mask       (upd_idx_op_mask),
       .idx_upd_op_done       (idx_upd_op_done),
+      .idx_upd_op_bad        (idx_upd_op_bad),
+      .idx_upd_bad_valid     (idx_upd_bad_valid),
+      .upd_idx_bad_ready     (upd_idx_bad_ready),
+      .idx_upd_bad_family    (idx_upd_bad_family),
+      .idx_upd_bad_top16     (idx_upd_bad_top16),
       .upd_bf_init_req       (upd_bf_init_req),
       .bf_upd_init_done      (bf_upd_init_done),
       .upd_bf_wr_req         (upd_bf_wr_req),
@@ -535,7 +577,8 @@ module jl_top #(
       .upd_stat_opcode       (upd_stat_opcode),
       .upd_stat_code         (upd_stat_code),
       .upd_stat_moves        (upd_stat_moves),
-      .upd_stat_sat          (upd_stat_sat)
+      .upd_stat_sat          (upd_stat_sat),
+      .upd_stat_rebuild      (upd_stat_rebuild)
   );
 
   jl_csr u_csr (
@@ -581,6 +624,7 @@ module jl_top #(
       .idx_err_drop         (idx_err_drop),
       .bf_err_valid         (bf_err_valid),
       .bf_err_rec           (bf_err_rec),
+      .bf_err_drops         (bf_err_drops),
       .prb_err_valid        (prb_err_valid),
       .prb_err_rec          (prb_err_rec),
       .prb_err_drop         (prb_err_drop),
@@ -604,6 +648,7 @@ module jl_top #(
       .upd_stat_code        (upd_stat_code),
       .upd_stat_moves       (upd_stat_moves),
       .upd_stat_sat         (upd_stat_sat),
+      .upd_stat_rebuild     (upd_stat_rebuild),
       .irq                  (irq)
   );
 

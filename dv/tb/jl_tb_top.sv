@@ -272,6 +272,17 @@ module tb;
   int src_pool_percent = 0;
   jl_route src_pool[$];
 
+  // bursts at the offered rate, then a quiet stretch; 0 cycles on means no bursts
+  int src_burst_on = 0;
+  int src_burst_off = 0;
+  int src_burst_phase = 0;
+  bit src_quiet = 0;
+
+  // one fixed request, every bit of the address the same each time
+  bit src_fixed = 0;
+  bit src_fixed_family = 0;
+  bit [127:0] src_fixed_address = '0;
+
   typedef struct {
     bit family;
     bit [127:0] address;
@@ -291,8 +302,11 @@ module tb;
     bit [63:0] key = random_bits64();
     int pick = $urandom_range(99);
     if (src_pool.size() > 0 && pick < src_pool_percent) begin
-      route = src_pool[$urandom_range(src_pool.size() - 1)];
-      if (route.family == family) return (route.prefix & length_mask(route.length)) | (key & ~length_mask(route.length));
+      for (int tries = 0; tries < 4; tries++) begin
+        route = src_pool[$urandom_range(src_pool.size() - 1)];
+        if (route.family == family)
+          return (route.prefix & length_mask(route.length)) | (key & ~length_mask(route.length));
+      end
     end
     if (pick < src_pool_percent + src_hit_percent) begin
       route = model.pick(family);
@@ -315,6 +329,11 @@ module tb;
     end
     if (!rst_n && s_lkp_tready) tb_fail("s_lkp_tready high in reset");
 
+    if (src_burst_on > 0) begin
+      src_burst_phase = (src_burst_phase + 1) % (src_burst_on + src_burst_off);
+      src_quiet = src_burst_phase >= src_burst_on;
+    end else src_quiet = 0;
+
     if (!lkp_presenting) begin
       if (directed_q.size() > 0) begin
         automatic lookup_req_t req = directed_q.pop_front();
@@ -322,11 +341,12 @@ module tb;
         lkp_presented_id = req.id;
         lkp_presenting = 1;
         lookup_tag++;
-      end else if (src_on && int'($urandom_range(99)) >= src_gap_percent) begin
+      end else if (src_on && !src_quiet && int'($urandom_range(99)) >= src_gap_percent) begin
         automatic bit family = src_family < 0 ? 1'($urandom) : 1'(src_family);
         automatic bit [63:0] key = random_key(family);
         if (src_top16_parity >= 0) key[48] = 1'(src_top16_parity);
-        s_lkp_tdata <= lookup_data(family, key_address(family, key), lookup_tag);
+        if (src_fixed) s_lkp_tdata <= {15'd0, src_fixed_family, lookup_tag, src_fixed_address};
+        else s_lkp_tdata <= lookup_data(family, key_address(family, key), lookup_tag);
         lkp_presented_id = -1;
         lkp_presenting = 1;
         lookup_tag++;
@@ -782,6 +802,8 @@ module tb;
     if ($value$plusargs("MEM_STALL=%d", value)) u_mem.stall_percent = value;
     if ($test$plusargs("MEM_FIXED_LATENCY")) u_mem.fixed_latency = 1;
     if ($test$plusargs("MEM_RANDOM_FILL")) u_mem.random_fill = 1;
+    if ($value$plusargs("BURST_ON=%d", value)) src_burst_on = value;
+    if ($value$plusargs("BURST_OFF=%d", value)) src_burst_off = value;
     sb.bucket_aw = HT_BUCKET_AW;
     gen.set_range(0, 17, 32, 1);
     gen.set_range(1, 17, 64, 1);
