@@ -1174,15 +1174,12 @@ Latency and timing as built
 
 An unloaded lookup with one probe takes 14 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
-lookup adds 3 cycles. The probe and release rows are checked cycle by cycle
-by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``);
-the total is their sum with the front end and a filter stage of 5 cycles.
-With the filter stage of 7 cycles an unloaded one-probe lookup took 16
-cycles in a top-level run of ``t_smoke`` (seed 2), measured once by a
-latency monitor that is not part of the testbench, so no make target
-repeats it. A lookup with no positive length spends one cycle in ``jl_rob``
-after ``bf_rob_valid``, and took 9 cycles in the same run. It leaves ``jl_bf`` before the point
-at which a lookup with positive lengths reaches ``jl_prb``.
+lookup adds 3 cycles. A lookup with no positive length spends one cycle in
+``jl_rob`` after ``bf_rob_valid`` and takes 10 cycles, or 7 when its index
+entry has no mask bit set. ``t_latency`` (``make test``) measured 14, 17 and
+20 cycles for one, two and three probes and 7 and 10 cycles without a probe,
+for both families. The probe and release rows are also checked cycle by
+cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
 
 .. list-table::
    :header-rows: 1

@@ -851,5 +851,6 @@ and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
 the response channel ready and no other traffic or engine activity. A
 lookup that probes the hash table once takes 14 cycles, and each further
 probe of the same lookup adds at most 4 (3 as designed). A lookup with no
-positive filter length, which never probes, takes at most 9 cycles. A probe that
-reads an entry with a nonzero syndrome adds one cycle.
+positive filter length, which never probes, takes at most 10 cycles (7
+when its index entry has no mask bit set). A probe that reads an entry with
+a nonzero syndrome adds one cycle.
