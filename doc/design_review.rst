@@ -139,3 +139,123 @@ it. Test names refer to dv/tests/testlist*.txt and dv/unit/.
        an uncorrectable index entry is not built (see the README's known
        issues).
      - t_ecc_double
+
+Review of the filter stage, probe loop and index repair
+-------------------------------------------------------
+
+The reworked filter stage, the shorter probe loop and the repair of
+uncorrectable index entries were reviewed before their RTL by a reviewer who
+had no part in them and saw only the requirements and the design. Rows R10
+and R11 are the faults of the earlier plan that led to the rework.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R10
+     - The filter stage of the first landing stored 48 hashes per buffered
+       lookup and chose each of 64 bank ports from 48 candidates of two
+       lookups, and its answer path decoded 256 sources into the window. It
+       was 881,538 of the block's 1,189,919 cells.
+     - high
+     - The filter input packs the hashes of the queried lengths into
+       sixteen slots, each bank answers from a held word at a bounded rate,
+       and each part has a cell budget (design.rst, Filter stage).
+     - ``make synth``, synthesis of jl_bf alone
+   * - R11
+     - A stream of identical lookups whose /16 has three lengths in one
+       filter bank needs three answers of that bank per lookup and runs at
+       2/3 lookup per cycle.
+     - high
+     - A lookup identical to the one before it borrows its filter answers,
+       unless an engine write request was up between the two acceptances.
+     - dv/unit/bf, t_follower
+   * - E1
+     - The probe lane's two-level pick registers slot 4 as a group winner in
+       two consecutive cycles, because the slot is marked in flight only
+       after the second level, so one lookup runs two probe sequences and
+       writes its reorder slot twice.
+     - high
+     - The pick masks every slot held anywhere in the lane's pipe, and the
+       second level checks its winners against the current in-flight bits.
+     - dv/unit/prb, formal/jl_prb
+   * - E2
+     - A retry takes the free request register while the spare holds one
+       lookup and the hash stage another, which then has nowhere to go. A
+       lookup arriving while a picked one is in the key stage bypasses into
+       the same key register.
+     - high
+     - The pick runs against a credit of free places in the pipe, and the
+       bypass is taken only when the pipe is empty.
+     - dv/unit/prb, formal/jl_prb
+   * - E3
+     - Lengths past the eighth were to count as positive without a query.
+       In an IPv6 /16 with thirteen lengths, a lookup answered by the /20
+       then probes five unqueried lengths, and a fraction of 0.5% such
+       lookups exceeds 1.02 probes per matching lookup.
+     - high
+     - Every queried length is tested. Sixteen slots are packed on arrival,
+       and a lookup with more lengths takes further passes of eight, with
+       its hashes formed again by ``jl_req``.
+     - t_perf_lookup, dv/unit/bf
+   * - E4
+     - With one lookup in the window, three slots in one bank hold the
+       window a second cycle. For eight lengths at random over 32 banks that
+       happens to 4.8% of lookups, so random traffic falls below 0.99.
+     - high
+     - A one-slot spill register takes the leftover slot, and its rank is
+       counted in the next lookup's issue, so the window moves on unless
+       two slots are left over (about 0.2% of lookups with eight lengths).
+     - t_perf_lookup
+   * - E5
+     - A filter word with a stuck bit is read by a hot flow every cycle.
+       Parity reports go ahead of commands in the engine, the queue refills
+       during each rewrite, and no command ever starts.
+     - high
+     - Between two accepted commands the engine runs at most one background
+       job (parity rewrite or index repair) while a command waits.
+     - dv/unit/upd
+   * - E6
+     - Two queried words of one lookup in one bank are read in consecutive
+       cycles, so the filter stage takes 6 cycles and the one-probe lookup
+       15, for about 62% of lookups with eight lengths.
+     - medium
+     - The latency is stated as 5 cycles plus one per further word in one
+       bank. The median and 99.9th percentile are measured at full load.
+     - t_latency, t_perf_lookup
+   * - E7
+     - Followers borrow only filter answers, so an identical stream whose
+       lookups need two probes with overlapping bank pairs runs at no more
+       than 0.5 lookups a cycle.
+     - medium
+     - None. Such a stream needs a filter false positive (about 0.4% per
+       queried length) on the one address. It is listed in the README's
+       known issues.
+     - none
+   * - E8
+     - The repair's write step could be read as writing back the
+       uncorrectable word that its read returned, so the repair would repeat
+       forever.
+     - low
+     - The write ignores the read data and writes the rebuilt short part and
+       mask with fresh check bits.
+     - dv/unit/upd
+   * - E9
+     - A group of six queries on a word with bad parity is answered over
+       three cycles, and each answering cycle could raise its own parity
+       error and report.
+     - low
+     - The error, its record and its repair report are raised once per read.
+     - dv/unit/bf
+   * - E10
+     - The input buffer's share of the cell budget ignores the load select
+       of each flop and the head select.
+     - low
+     - Budget lines corrected, and the synthesized count per part is given
+       in design.rst.
+     - synthesis of jl_bf alone
