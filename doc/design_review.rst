@@ -135,10 +135,10 @@ it. Test names refer to dv/tests/testlist*.txt and dv/unit/.
        never be deleted or modified, and nothing clears the bad entry.
      - high
      - Delete and modify act on a clean match beside a bad entry. A clear
-       entry command empties an entry that reads uncorrectable. Rebuilding
-       an uncorrectable index entry is not built (see the README's known
-       issues).
-     - t_ecc_double
+       entry command empties an entry that reads uncorrectable. An
+       uncorrectable index entry is rebuilt by the engine between commands
+       (design.rst, Index repair).
+     - t_ecc_double, t_idx_repair
 
 Review of the filter stage, probe loop and index repair
 -------------------------------------------------------
