@@ -22,6 +22,17 @@ SIM_RANDOM_START = --two-state=random:{seed} --two-state-module $(TOP)
 SIM_UNIT_BUILD_CMD = $(SIM) elab -f {files} --top tb
 SIM_TOP_BUILD_CMD = $(SIM) elab -f $(RTL_LIST) -f $(SVA_LIST) -f $(TB_LIST) --top tb
 
+# gate-level simulation of the synthesized block, with the kit's cell models
+# (no timing) and our own RAM models
+GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM_FILES = -nospecify $(addprefix -v ,$(GATE_CELL_MODELS)) $(GATE_RAM_MODELS) $(GATE_NETLIST) \
+  $(addprefix +define+,$(GATE_DEFINES))
+GATE_TEST_CMD = $(SIM) sim --cache $(SIM_CACHE) $(GATE_SIM_FILES) dv/gate/jl_gate_top.sv -f $(TB_LIST) \
+  --top tb --seed $(GATE_SMOKE_SEED) +TEST=t_smoke $(GATE_SMOKE_ARGS)
+GATE_RESET_CMD = $(SIM) sim --cache $(SIM_CACHE) $(GATE_SIM_FILES) dv/gate/jl_gate_reset_tb.sv \
+  --top jl_gate_reset_tb --seed 1
+
 # elaboration check
 ELAB_CMD = $(SYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST)
 
@@ -31,48 +42,54 @@ ELAB_CMD = $(SYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST)
 # run, where it would otherwise only warn.
 SYNTH_CMD = $(SYN) --run-record $(SYNTH_OUT)/synth.run.json tools/synth.tcl
 
-# place and route through the stock flow
+# place and route of one unit through the stock flow
 # Our own make variables must not reach the flow's make, so MAKEFLAGS is
-# cleared. The sign-off step runs under a run record, which passes only when
-# every net is routed, the router reports no violation and setup and hold are
-# met at both corners.
-PNR_MAKE = cd $(PNR_DIR) && MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS)
-PNR_FLOW_CMD = ($(PNR_MAKE) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(TOP).v) finish)
-PNR_SIGNOFF_CMD = ($(PNR_MAKE) OR_ARGS="--run-record $(abspath $(PNR_DIR))/signoff.json" \
+# cleared and the unit is passed on its own. The flow reruns every stage
+# unless the copied netlist and constraints are marked old (-o). The sign-off
+# step runs under a run record, which passes only when every net is routed,
+# the router reports no violation and setup and hold are met at both corners.
+PNR_FLOW_RESULTS = $(abspath $(PNR_UNIT_DIR))/results/asap7/$(UNIT)/base
+PNR_MAKE = cd $(PNR_UNIT_DIR) && MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) UNIT=$(UNIT) OPENROAD_EXE=$(PNR_EXE) \
+  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_UNIT_DIR)/synth/$(UNIT).v)
+PNR_FLOW_CMD = ($(PNR_MAKE) finish)
+PNR_SIGNOFF_CMD = ($(PNR_MAKE) -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc \
+  OR_ARGS="--run-record $(abspath $(PNR_UNIT_DIR))/signoff.json" \
   RUN_SCRIPT=$(abspath tools/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run)
 
 # equivalence of the routed netlist with the RTL
 # The checker refuses inputs in its working folder, so they go one below.
-# The control rule is off because it finds no partner in the reference for
-# the bits of the reset synchronizer, which the reference keeps as one word.
-# The proof then does not look for glitches on the clock and reset nets.
-LEC_DIR = $(PNR_DIR)/lec
-LEC_REF_CMD = $(SYN) ref --top $(TOP) $(addprefix --lib ,$(LIBERTY_FILES)) \
-  $(addprefix -G ,$(PNR_PARAMS)) -D JL_RAM_MACROS -f $(RTL_LIST) \
+# jl_top needs the control rule off, because it finds no partner in the
+# reference for the bits of the reset synchronizer, which the reference keeps
+# as one word; the proof then does not look for glitches on the clock and
+# reset nets. A unit has no synchronizer and keeps the rule on.
+LEC_DIR = $(PNR_UNIT_DIR)/lec
+LEC_CONTROL_RULE = $(if $(filter jl_top,$(UNIT)),off,on)
+LEC_REF_CMD = $(SYN) ref --top $(UNIT) $(addprefix --lib ,$(LIBERTY_FILES)) \
+  $(addprefix -G ,$(PNR_UNIT_PARAMS)) -D JL_RAM_MACROS -f $(RTL_LIST) \
   -o $(LEC_DIR)/in/ref.v --findings $(LEC_DIR)/in/findings.txt
 
 define PNR_LEC_RECIPE
 rm -rf $(LEC_DIR)
 mkdir -p $(LEC_DIR)/in
-cp $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v $(LEC_DIR)/in/net.v
-cp -r $(PNR_DIR)/synth/stages $(LEC_DIR)/in/stages
-$(LEC_REF_CMD) 2>&1 | tee $(LEC_DIR)/ref.log
+cp $(PNR_FLOW_RESULTS)/6_final.v $(LEC_DIR)/in/net.v
+cp -r $(PNR_UNIT_DIR)/synth/stages $(LEC_DIR)/in/stages
+$(LEC_REF_CMD) > $(LEC_DIR)/ref.log 2>&1
 printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
   "  - ['in/net.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$(TOP)'" \
-  "verilog_design2_top: '$(TOP)'" \
+  "verilog_design1_top: '$(UNIT)'" \
+  "verilog_design2_top: '$(UNIT)'" \
   "liberty_files:" \
   $(foreach lib,$(LIBERTY_FILES),"  - '$(lib)'") \
   "mode: replace" \
   "golden_x: free" \
-  "control_rule: off" \
+  "control_rule: $(LEC_CONTROL_RULE)" \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
   "budget_wall_s: 3600" \
   "report_json: report.json" > $(LEC_DIR)/job.yaml
-cd $(LEC_DIR) && $(LEC) --config job.yaml 2>&1 | tee lec.log
+cd $(LEC_DIR) && status=0 && { $(LEC) --config job.yaml > lec.log 2>&1 || status=$$?; } && echo $$status > exit_code; tail -5 lec.log; exit $$status
 endef
