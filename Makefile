@@ -21,15 +21,16 @@ LIBERTY_FILES = $(foreach group,AO INVBUF OA SEQ SIMPLE,\
   $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*)) \
   $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib)
 DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SDC := syn/jl_top.sdc
+SDC := syn/jl.sdc
 PNR_CONFIG := syn/config.mk
 PNR_PARAMS := $(shell awk '$$1 == "export" && $$2 == "VERILOG_TOP_PARAMS" \
   { for (i = 4; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }' $(PNR_CONFIG))
 PNR_DIR = $(BUILD)/pnr
+PNR_CORES ?= 4
 
 include tools/tools.mk
 
-.PHONY: check lint elab test perf flow-home synth pnr mutants mutants-draw coverage formal tool-versions clean
+.PHONY: check lint elab test perf flow-home synth pnr pnr-unit pnr-signoff pnr-lec pnr-report gate gate-test gate-reset mutants mutants-draw coverage formal tool-versions clean
 
 check: lint elab test
 
@@ -85,19 +86,97 @@ synth: flow-home
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) 2>&1 | tee $(BUILD)/synth/synth.log
 
-# layout at reduced sizes, then equivalence of the routed netlist
+# layout at reduced sizes, unit by unit, then equivalence of each routed
+# netlist with its RTL; UNIT picks one unit, and without it every unit is run
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_LIST))
+UNIT ?=
+PNR_UNITS = $(or $(UNIT),$(UNITS))
+PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
+unit_params = $(foreach param,$(PNR_PARAMS),\
+  $(if $(shell grep -w 'parameter *$(firstword $(subst =, ,$(param)))' rtl/$(1).v),$(param)))
+PNR_UNIT_PARAMS = $(strip $(call unit_params,$(UNIT)))
 
-$(PNR_DIR)/synth/$(TOP).v: export SYNTH_PARAMS = $(PNR_PARAMS)
-$(PNR_DIR)/synth/$(TOP).v: export SYNTH_OUT = $(PNR_DIR)/synth
-$(PNR_DIR)/synth/$(TOP).v: $(RTL_FILES) $(SDC) $(PNR_CONFIG) | flow-home
-	mkdir -p $(PNR_DIR)/synth
-	$(SYNTH_CMD) 2>&1 | tee $(PNR_DIR)/synth/synth.log
+pnr: flow-home
+	mkdir -p $(PNR_DIR)
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt || status=1; \
+	exit $$status
 
-pnr: $(PNR_DIR)/synth/$(TOP).v
-	$(PNR_FLOW_CMD) 2>&1 | tee $(PNR_DIR)/flow.log
-	$(PNR_SIGNOFF_CMD) 2>&1 | tee $(PNR_DIR)/signoff.log
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
+
+# one unit: synthesis, the flow, sign-off and equivalence
+$(PNR_UNIT_DIR)/synth/$(UNIT).v: export SYNTH_TOP = $(UNIT)
+$(PNR_UNIT_DIR)/synth/$(UNIT).v: export SYNTH_PARAMS = $(PNR_UNIT_PARAMS)
+$(PNR_UNIT_DIR)/synth/$(UNIT).v: export SYNTH_OUT = $(PNR_UNIT_DIR)/synth
+$(PNR_UNIT_DIR)/synth/$(UNIT).v: export SYNTH_UNITS =
+$(PNR_UNIT_DIR)/synth/$(UNIT).v: $(RTL_FILES) $(SDC) $(PNR_CONFIG) | flow-home
+	@test -n "$(filter $(UNIT),$(UNITS))" || { echo "UNIT must be one of $(UNITS)" >&2; exit 1; }
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_DIR)/synth
+	printf '%s %s\n' "$$(git log -1 --format=%h -- rtl)" \
+	  "$$(git status --porcelain -- rtl | grep -q . && echo modified || echo clean)" \
+	  > $(PNR_UNIT_DIR)/rtl_commit.txt
+	date +%s > $(PNR_UNIT_DIR)/start_time
+	$(SYNTH_CMD) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1 || { tail -20 $(PNR_UNIT_DIR)/synth/synth.log; exit 1; }
+
+pnr-unit: $(PNR_UNIT_DIR)/synth/$(UNIT).v
+	$(PNR_FLOW_CMD) > $(PNR_UNIT_DIR)/flow.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/flow.log; exit 1; }
+	status=0; \
+	$(MAKE) --no-print-directory pnr-signoff || status=1; \
+	$(MAKE) --no-print-directory pnr-lec || status=1; \
+	date +%s > $(PNR_UNIT_DIR)/end_time; \
+	exit $$status
+
+pnr-signoff:
+	$(PNR_SIGNOFF_CMD) > $(PNR_UNIT_DIR)/signoff.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/signoff.log; exit 1; }
+
+pnr-lec:
 	$(PNR_LEC_RECIPE)
+
+# gate-level checks of the whole block at the layout's reduced sizes, with
+# our own models of the RAM macros (dv/gate), outside the per-landing CI
+GATE_DIR = $(BUILD)/gate
+GATE_NETLIST = $(GATE_DIR)/jl_top_netlist.v
+gate_size = $(patsubst $(1)=%,%,$(filter $(1)=%,$(PNR_PARAMS)))
+GATE_DEFINES = JL_TB_BF_WORD_AW=$(call gate_size,BF_WORD_AW) \
+  JL_TB_HT_BUCKET_AW=$(call gate_size,HT_BUCKET_AW) \
+  JL_GATE_BF_WORD_AW=$(call gate_size,BF_WORD_AW) \
+  JL_GATE_HT_BUCKET_AW=$(call gate_size,HT_BUCKET_AW)
+GATE_RAM_MODELS := $(wildcard dv/gate/fakeram7_*.v)
+GATE_SMOKE_SEED ?= 1
+GATE_SMOKE_ARGS ?= +MEM_RANDOM_FILL
+
+$(GATE_DIR)/synth/$(TOP).v: export SYNTH_PARAMS = $(PNR_PARAMS)
+$(GATE_DIR)/synth/$(TOP).v: export SYNTH_OUT = $(GATE_DIR)/synth
+$(GATE_DIR)/synth/$(TOP).v: export SYNTH_UNITS =
+$(GATE_DIR)/synth/$(TOP).v: $(RTL_FILES) $(SDC) $(PNR_CONFIG) | flow-home
+	mkdir -p $(GATE_DIR)/synth
+	printf '%s %s\n' "$$(git log -1 --format=%h -- rtl)" \
+	  "$$(git status --porcelain -- rtl | grep -q . && echo modified || echo clean)" \
+	  > $(GATE_DIR)/rtl_commit.txt
+	$(SYNTH_CMD) > $(GATE_DIR)/synth/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth/synth.log; exit 1; }
+
+# the testbench instantiates jl_top with parameters, so the netlist is renamed
+# and dv/gate/jl_gate_top.sv stands in for it
+$(GATE_NETLIST): $(GATE_DIR)/synth/$(TOP).v
+	sed 's/^module $(TOP) *(/module $(TOP)_netlist (/' $< > $@
+	grep -q '^module $(TOP)_netlist (' $@
+
+gate-test: $(GATE_NETLIST)
+	$(GATE_TEST_CMD) > $(GATE_DIR)/t_smoke.log 2>&1 || { tail -20 $(GATE_DIR)/t_smoke.log; exit 1; }
+	tail -3 $(GATE_DIR)/t_smoke.log
+	grep -q 'TEST PASSED' $(GATE_DIR)/t_smoke.log
+
+gate-reset: $(GATE_NETLIST)
+	$(GATE_RESET_CMD) > $(GATE_DIR)/reset.log 2>&1 || { tail -20 $(GATE_DIR)/reset.log; exit 1; }
+	tail -3 $(GATE_DIR)/reset.log
+	grep -q '^PASS: ' $(GATE_DIR)/reset.log
+
+gate: gate-test gate-reset
 
 # mutants
 mutants-draw:

@@ -1,16 +1,23 @@
-# Juneau-LPM layout in ASAP7 at reduced sizes
+# Juneau-LPM layout in ASAP7 at reduced sizes, one unit at a time
 
+# unit
+# The whole block is over the flow's reach, so each unit is laid out on its
+# own. UNIT names it (jl_req, jl_idx, jl_bf, jl_prb, jl_rob, jl_upd, jl_csr).
+ifeq ($(strip $(UNIT)),)
+$(error UNIT is not set)
+endif
 export PLATFORM = asap7
-export DESIGN_NAME = jl_top
-export DESIGN_NICKNAME = jl_top
-export SDC_FILE = $(dir $(DESIGN_CONFIG))jl_top.sdc
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))jl.sdc
 
 # reduced sizes
 # The layout keeps every unit and shrinks the tables to 1,024 index entries
 # per family (IDX_AW 10), 256 filter words per bank (BF_WORD_AW 8) and 256
 # buckets per hash-table bank (HT_BUCKET_AW 8). Every RAM is then still over
-# 4,096 bits and is built from fakeram7_256x32 macros. The full-size design is
-# synthesized and timed on its own.
+# 4,096 bits and is built from fakeram7_256x32 macros. A unit takes those of
+# these parameters that it has. The full-size design is synthesized and timed
+# on its own.
 export VERILOG_TOP_PARAMS = IDX_AW 10 BF_WORD_AW 8 HT_BUCKET_AW 8
 
 # corners
@@ -32,3 +39,6 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# reset timing
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl

@@ -1,0 +1,25 @@
+// Simulation model of the ASAP7 fakeram7_2048x39 macro
+`timescale 1ns / 1ps
+
+module fakeram7_2048x39 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [10:0] addr_in,
+    input  wire [38:0] wd_in,
+    output reg  [38:0] rd_out
+);
+
+  reg [38:0] mem[0:2047];
+
+  // Read data changes only on a read, as in the RAM wrapper's own model.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
