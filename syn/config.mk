@@ -40,5 +40,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
+# pins
+# Units have thousands of port bits (jl_csr has 6,824), more than a die sized
+# by its cells offers at every second track, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # reset timing
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
