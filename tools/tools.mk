@@ -28,7 +28,10 @@ GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SIM_FILES = -nospecify $(addprefix -v ,$(GATE_CELL_MODELS)) $(GATE_RAM_MODELS) $(GATE_NETLIST) \
   $(addprefix +define+,$(GATE_DEFINES))
-GATE_TEST_CMD = $(SIM) sim --cache $(SIM_CACHE) $(GATE_SIM_FILES) dv/gate/jl_gate_top.sv -f $(TB_LIST) \
+# The testbench checks its formats against the RTL's hash and ECC modules,
+# which come from rtl/ as a library.
+GATE_TEST_CMD = $(SIM) sim --cache $(SIM_CACHE) $(GATE_SIM_FILES) -y rtl +libext+.v \
+  dv/gate/jl_gate_top.sv -f $(TB_LIST) \
   --top tb --seed $(GATE_SMOKE_SEED) +TEST=t_smoke $(GATE_SMOKE_ARGS)
 GATE_RESET_CMD = $(SIM) sim --cache $(SIM_CACHE) $(GATE_SIM_FILES) dv/gate/jl_gate_reset_tb.sv \
   --top jl_gate_reset_tb --seed 1
