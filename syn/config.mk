@@ -41,9 +41,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
 # pins
-# Units have thousands of port bits (jl_csr has 6,824), more than a die sized
-# by its cells offers at every second track, so pins may take every track.
+# Units have thousands of port bits (jl_csr 6,824, jl_req 9,131), more than
+# the edge of a die sized by its cells offers on M4 and M5 at every second
+# track, so pins take every track on two layers each way.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 
 # reset timing
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl

@@ -133,7 +133,7 @@ module jl_gate_reset_tb;
   endtask
 
   initial begin
-    int unknown_at_start = 0;
+    automatic int unknown_at_start = 0;
 
     // the netlist starts unknown
     #0.1;
