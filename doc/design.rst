@@ -24,13 +24,14 @@ Units
    * - ``jl_req``
      - intake, reorder-slot allocation against 128 credits, probe-work
        credits, index address, filter hashes for every candidate length,
-       held intake cycles for the engine
+       the same-lookup compare, held intake cycles for the engine
    * - ``jl_idx``
      - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
        correction, and the engine's walk port
    * - ``jl_bf``
-     - query expansion, 32 filter banks with per-bank queues, reassembly of
-       each lookup's positive lengths in order
+     - packing of the queried lengths into eight slots, query issue, 32
+       filter banks with coalescing queues, reassembly of each lookup's
+       positive lengths in order, parity reports
    * - ``jl_prb``
      - lookup context by reorder slot, two probe lanes, 8 hash-table banks of
        four way RAMs, entry correction and compare, and the engine's bucket
@@ -66,34 +67,42 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` turns each lookup into one query per set mask bit. Each query's
-rank among the same-bank queries of its lookup is computed in the buffer
-stages, so the expander, which works on the two oldest lookups, only adds
-small ranks. Every bank queue takes up to two queries a cycle. Each bank
-reads one word a cycle, and the read answers every query waiting in that
-bank's queue for the same word, so a stream of identical lookups whose
-lengths share a bank still runs at one lookup a cycle. A query is positive
-when all six of its bits are set or the word's parity is bad. The
-reassembly window holds at least 16 lookups in arrival order with a pending
-and a positive bit per length, and releases the oldest one per cycle once
-its last query has returned. A lookup with no positive length, or with an
-uncorrectable index entry, goes straight to ``jl_rob``.
+``jl_bf`` packs the hashes of the lookup's eight longest present lengths
+into eight slots as it arrives, so the input buffer holds 53 bits a query
+instead of 48 hashes. Present lengths beyond the eighth are not queried and
+count as positive. A lookup identical to the one before it issues no query
+and takes that lookup's positive lengths. The issue stage sends each slot
+to its bank, up to two a bank per cycle. Each bank reads one word a cycle,
+the read answers every query waiting in the bank for that word, and the
+bank hands the answers to reassembly at two a cycle. A query is positive
+when all six of its bits are set or the word's parity is bad. Reassembly
+holds 16 lookups in arrival order and releases the oldest one per cycle
+once none of its slots is pending. A lookup with no positive length, or
+with an uncorrectable index entry, goes straight to ``jl_rob``. The section
+"Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
-reorder slot. Lane 0 serves even slots and lane 1 odd slots. Each cycle a
-lane picks its oldest ready lookup (the age pick is split over two
-registered levels), hashes its longest remaining positive length and
-requests both banks of the probe. A probe runs only when it gets both banks
-in the same cycle. The eight entries are corrected and compared with the
-key. A clean match ends the lookup. Otherwise the length is dropped and the
-lookup returns to the ready set, and when no length remains the short match
-from the index, or the default, is the answer. A probe that found no clean
-match but read an uncorrectable entry ends the lookup with the error kind.
+reorder slot. Lane 0 serves even slots and lane 1 odd slots. A lookup that
+arrives at an idle lane goes straight to the lane's key stage, and otherwise
+waits for the lane's age pick, which takes the oldest ready lookup. The lane
+forms the key of the longest remaining positive length, hashes it in the
+next cycle and loads its bank request, and a probe runs only when it gets
+both of its banks in the same cycle. The eight entries are compared
+with the key as they come out of the RAMs, next to the check of their
+syndromes. A clean match ends the lookup. On a miss the lookup goes
+straight back to the bank request with the key and hash of its next
+positive length, which were prepared while the probe was in flight, and
+when no length remains the short match from the index, or the default, is
+the answer. A probe that found no clean match but read an uncorrectable
+entry ends the lookup with the error kind. The section "Probe loop" below
+gives the stages cycle by cycle.
 
 ``jl_rob`` takes up to three results a cycle, fills in the family's
 default next hop, and releases the head slot when it is filled and the
-response channel is ready. The slot's credit returns to ``jl_req`` when the
-response is accepted.
+response channel is ready. A result for the head slot goes to the output
+register in the cycle it arrives, so ``m_rsp_tvalid`` rises the next cycle,
+whether the result came from ``jl_bf`` or from a probe lane. The slot's
+credit returns to ``jl_req`` when the response is accepted.
 
 Probe-work credits
 ~~~~~~~~~~~~~~~~~~
@@ -105,6 +114,308 @@ that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
 and the lookup's remaining positive lengths when it ends. The pool,
 ``PROBE_POOL`` (default 512), bounds the probing queued ahead of any lookup,
 which keeps a lookup positive at every length under 1,024 cycles.
+
+Probe loop
+----------
+
+Each lane is a loop of stages around its bank request. A lookup enters the
+loop either straight from ``jl_bf`` (when the lane is idle) or through the
+age pick, probes its longest remaining positive length, and on a miss goes
+round again with the next length without passing the pick. Cycle numbers
+below count from the cycle in which ``bf_prb_valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - registers loaded at its end
+     - work
+   * - arrival (A)
+     - context of the slot; key register (when bypassing)
+     - longest positive length, prefix masked to it
+   * - pick (P1, P2)
+     - group winners; picked slot
+     - oldest ready slot from the head, two registered levels
+   * - key (K, picked lookups only)
+     - key register
+     - context read, key of the length ``top``
+   * - hash (H)
+     - request register, or the spare when it is busy
+     - length code, H3 of the 72-bit key, banks A and B, one-hot banks
+   * - request (Q)
+     - read record and next key, on the grant
+     - bank grant, RAM address and enable, key of the next length
+   * - read (D)
+     - decision record
+     - read data, raw compare, syndromes, H3 of the next key
+   * - decision (R)
+     - fall-back result
+     - hit, miss or error; result to ``jl_rob`` or retry into Q
+   * - fall-back (F)
+     - (none)
+     - result of a corrected compare drives the result port
+
+Context
+~~~~~~~
+
+A lane holds one context per slot of its parity, 64 in all. The context is
+written when the lookup arrives and again only when the lookup returns to
+the ready set. While a lookup goes round the loop its state travels with
+its probe, so the context of a lookup in flight is stale and nothing reads
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - written
+   * - ``active``
+     - 1
+     - set on arrival, cleared at the lookup's result
+   * - ``inflight``
+     - 1
+     - set on the pick or the bypass, cleared when the lookup returns to
+       the ready set or ends
+   * - ``pos``
+     - 48
+     - on arrival, and on return (the lengths not yet probed)
+   * - ``top``
+     - 6
+     - the cycle after arrival, and on return (index of the longest length
+       in ``pos``)
+   * - ``pfx``, ``fam``
+     - 65
+     - on arrival (key-form prefix, unmasked)
+   * - ``short``
+     - 26
+     - on arrival (valid, length and next hop of the short match)
+
+A slot is ready when it is active and not in flight. The pick is the one
+already described: in each group of eight the lowest ready slot at or above
+the head and the lowest overall, then the first such group, registered after
+each level.
+
+Probe record
+~~~~~~~~~~~~
+
+From the request register on, a probe carries its own record: slot, family,
+length, 65-bit marker, the prefix masked to the length, banks A and B (both
+as numbers and as one-hot masks), buckets A and B, ``rem`` (the positive
+lengths below this one) and the short match. The decision register holds
+the same record again for the next length, complete with its hash, so a
+retry only copies it into the request register.
+
+Next length ahead
+~~~~~~~~~~~~~~~~~
+
+The key of the next length depends only on ``rem`` and the masked prefix,
+both in the request register. While the request waits for its grant, a
+log-depth prefix OR over ``rem`` finds the next length, masks the prefix to
+it and takes it out of ``rem``. The read stage registers this key on the
+grant. In the read cycle a second H3 unit of the lane hashes it and the
+bank logic of the hash stage turns the hash into banks and buckets, and the
+decision register takes the finished request for the next length. It is
+computed for every probe with lengths left and used only on a miss, so it
+costs no probe and no credit. A lookup never probes a length that
+longest-first order would not reach.
+
+Request and retry
+~~~~~~~~~~~~~~~~~
+
+The request register is held until both banks are granted. It is loaded,
+when it is empty or granted in that cycle, from one of three sources in
+this order:
+
+#. a retry from the decision stage (a miss with lengths left),
+#. the spare register, which takes a hashed key when the request register
+   was busy,
+#. the hash stage.
+
+A retry that finds the request register held by another lookup's ungranted
+request is not kept waiting. Its lookup returns to the ready set: the
+context gets ``rem`` with the next length still in it and ``top`` pointing
+at that length, and ``inflight`` is cleared. The lookup then comes back
+through the pick, key and hash stages and reaches the request register
+four cycles later than a retry would.
+This happens only under bank contention.
+
+Retries go ahead of new lookups into the request register. This cannot
+starve the oldest lookup. The loop (request, read and decision stages)
+holds at most three lookups, each with at most 47 lengths left, and while
+the oldest lookup of the lane is ready no younger one enters the loop: the
+pick takes the oldest ready slot, and the bypass is used only when no slot
+of the lane is ready. Once the lookups in the loop end or return, the
+oldest one gets the request register. The probe-work pool still bounds the
+probes queued ahead of a lookup, so the 1,024-cycle bound stands.
+
+Bank grant
+~~~~~~~~~~
+
+``jl_prb_arb`` is unchanged. A probe gets both of its banks or neither.
+The older of the two lane requests goes first, by an age order that is
+registered a cycle ahead from the slots that will be in the request
+registers (the retry source included), and the younger takes its banks when
+they do not overlap. The engine takes a bank that neither lane asks for, or
+its bank ahead of both lanes after it has waited ``JL_HOLD_WAIT`` (16)
+cycles. The RAMs read at the end of the grant cycle. Because a probe reads
+both of its key's buckets in one cycle from two different banks, the
+double-copy rule of the cuckoo moves holds as before.
+
+Read and early decision
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In the read cycle the four ways of banks A and B are selected by the
+registered one-hot bank masks. For each of the eight raw entries the read
+stage computes, side by side:
+
+- the raw match: valid bit set, family equal, marker equal;
+- the syndrome (seven check bits recomputed and compared, and the overall
+  parity of the 96 stored bits), and from it the clean bit: syndrome zero
+  and parity even.
+
+The decision register takes the raw words, the eight match bits with the
+lowest matching entry as a one-hot, the eight clean bits and the eight
+syndromes.
+
+When all eight entries are clean, each raw entry equals its corrected form
+and the decision is taken on the match bits:
+
+- a match ends the lookup with the next hop of the lowest matching entry
+  and the probed length;
+- a miss with ``rem`` nonzero is a retry;
+- a miss with ``rem`` zero ends the lookup with the short match, or with the
+  default when there is none.
+
+The result drives the lane's result port into ``jl_rob`` in the decision
+cycle itself, through a few gates from the decision register, and the
+lookup's unprobed lengths (``rem``) go to the credit return.
+
+Syndrome fall-back
+~~~~~~~~~~~~~~~~~~
+
+When any of the eight entries is not clean the raw decision is not used.
+In the same decision cycle the lane corrects the eight entries from the
+registered syndromes, compares them again and registers the outcome in the
+fall-back register, which drives the result port in the next cycle. The
+lookup thus pays one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - after correction
+     - outcome
+   * - a clean match (an entry matches and is not uncorrectable)
+     - MATCH, lookup ends
+   * - no clean match, some entry uncorrectable
+     - ERROR, lookup ends, its unprobed lengths are returned as credits
+   * - no match, no uncorrectable entry, lengths left
+     - the lookup returns to the ready set
+   * - no match, no uncorrectable entry, no length left
+     - short match or default
+
+A fall-back miss with lengths left does not retry directly, so that the
+request register has a single retry source. The context of an unclean
+probe is written in the decision cycle, as for a returning lookup, and the
+flags follow from the fall-back register. The correction report for the
+error log comes from the fall-back stage, so the records are those of
+before.
+
+A lane has one result port. The fall-back register of cycle t holds the
+probe that was in the decision stage in cycle t-1 and was unclean, so it
+can meet the fast result of the next probe. The registered result goes
+first, and the fast result of that cycle waits in a one-entry hold register
+for the next cycle. The hold register and the fall-back register are never
+full together: both would describe the probe of cycle t-1, which was either
+clean or not. An ECC fall-back therefore delays at most one other result of
+the lane by one cycle, and only while the lane produces results back to
+back.
+
+Result and release
+~~~~~~~~~~~~~~~~~~
+
+``jl_rob`` compares each port's slot with its registered head. A result for
+the head goes through the per-source decode and the merge into the output
+skid buffer in its arrival cycle, and is also written into its slot. The
+result ports of the lanes are therefore no longer registered at the sender
+(see "Results into jl_rob"). A lookup sent by ``jl_bf`` to ``jl_rob`` takes the
+same path, so every lookup spends one cycle in ``jl_rob`` when it is the head
+and the output is free. A slot that becomes the head with its result already
+stored leaves the cycle after the previous head, so release runs at one a
+cycle.
+
+Timing of one probe
+~~~~~~~~~~~~~~~~~~~
+
+For an unloaded lookup whose first probe hits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - logic in the cycle
+   * - 0
+     - A
+     - ``bf_prb_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
+       longest length, prefix masked; key register loaded
+   * - 1
+     - H
+     - length code, H3 (AND and a 72-input XOR tree, 8 levels), bank B from
+       bank A and the offset, one-hot banks, request mux; request loaded
+   * - 2
+     - Q
+     - arbitration (overlap, age, engine), bank grants, RAM address mux and
+       enables; next-length key formed and registered on the grant
+   * - 3
+     - D
+     - macro output (218 ps in the library), row select of the tiled
+       macros and bank select (6 levels), raw compare and syndromes; next
+       key hashed; decision register loaded
+   * - 4
+     - R
+     - hit and clean reduction, result on ``prb_rob*``, head compare and
+       merge in ``jl_rob``; output register loaded
+   * - 5
+     -
+     - ``m_rsp_tvalid``
+
+A miss in cycle 4 with lengths left loads the request register with the
+prepared next length at the end of cycle 4, so the second probe is granted
+in cycle 5, read in cycle 6 and decided in cycle 7, and its result gives
+``m_rsp_tvalid`` in cycle 8. Each further probe adds three cycles. An
+unclean probe adds one cycle, and a fall-back miss with lengths left goes
+round through the pick (four cycles more than a retry).
+
+Why each stage fits 1,667 ps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 32-bit add takes about 1.1 ns at the slow corner, so a stage of about 20
+levels of simple gates plus register overhead fits. The longest stages:
+
+- H is the hash stage of the previous design with one more input on the
+  request mux (about 17 levels), which synthesis met with slack. The hash
+  and the bank arbitration stay in different cycles, because together they
+  would not fit.
+- Q is unchanged from the previous design apart from the retry source of
+  the age order, which adds two levels ahead of a register. The next-key
+  logic (prefix OR, mask, about 9 levels) ends in registers and is off the
+  RAM address path.
+- D is the RAM output (218 ps) plus 6 levels of select, then the longer of
+  the marker compare (XNOR and a 67-input AND, about 6 levels) and the
+  syndrome (a 49-input XOR and the 96-bit parity, 7 levels, and the zero
+  test, 3 levels). About 16 levels after the macro. The hash of the next key
+  starts from registers and has the whole cycle.
+- R: the fast decision is 5 levels from the decision register, and in
+  ``jl_rob`` the head arrival, the take and the fan-out to the head pointer
+  and slot flags add about 7. The next hop path is an 8-way AND-OR, the
+  kind select and the merge, about 10 levels. The retry load waits for the
+  lane's grant (the request register must be free), about 13 levels to the
+  request mux. The fall-back correction (syndrome decode, flip, compare)
+  is about 13 levels and ends in the fall-back register.
+
+The full-size synthesis of ``jl_prb`` in "Latency and timing as built" checks
+these counts.
 
 Unit boundaries
 ---------------
@@ -128,14 +439,15 @@ jl_req to jl_idx
    cycles, which leaves a cycle with ``req_idx_rd_valid`` low.
 
 jl_req to jl_bf
-   ``req_bf_valid``, ``_slot``, ``_family``, ``_prefix`` (key form) and
+   ``req_bf_valid``, ``_slot``, ``_family``, ``_prefix`` (key form),
    ``_hash`` (48 x 53 bits, length ``17 + i`` at ``[i*53 +: 53]``; for IPv4
-   only ``i < 16`` are meaningful) arrive in the same cycle as
-   ``idx_bf_valid`` and the index result: ``_short_valid``, ``_short_len``,
-   ``_short_nh``, ``_mask`` (48 bits, upper 32 zero for IPv4) and
-   ``_uncorrectable``. ``bf_req_buf_free`` pulses when ``jl_bf`` takes a
-   lookup out of its input buffer; ``jl_req`` admits a lookup only when it
-   holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+   only ``i < 16`` are meaningful) and ``_same`` (48 bits, see "Identical
+   lookups") arrive in the same cycle as ``idx_bf_valid`` and the index
+   result: ``_short_valid``, ``_short_len``, ``_short_nh``, ``_mask`` (48
+   bits, upper 32 zero for IPv4) and ``_uncorrectable``.
+   ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
+   the input buffer or straight from the input. ``jl_req`` admits a lookup
+   only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
@@ -153,7 +465,10 @@ Results into jl_rob
    ``nh`` and ``len`` (7 bits). For DEFAULT and ERROR ``nh`` and ``len`` are
    don't-care and ``jl_rob`` substitutes the default. The three ports never
    name the same slot in one cycle and every slot is written exactly once
-   per allocation. ``rob_prb_head`` is the oldest allocated slot (the next
+   per allocation. ``prb_rob0_*`` and ``prb_rob1_*`` are not registered at
+   the sender: they come from the decision stage of the probe loop through
+   a few gates, so that a hit reaches the output register in its decision
+   cycle. ``rob_prb_head`` is the oldest allocated slot (the next
    to release), used for age. ``rob_upd_pending`` has bit ``s`` set while
    slot ``s`` is allocated and its result has not been written.
 
@@ -176,19 +491,30 @@ jl_upd to jl_idx
    SHORT_MOD writes ``_nh`` where it is valid with length ``_len``. MASK_SET
    and MASK_CLR set or clear mask bit ``_mask_idx`` of entry ``_top16``.
    Mask bits are never changed by a walk. An entry that reads with an
-   uncorrectable error is left as it is and logged. The walk uses every
-   cycle in which no lookup reads the RAM it needs. A read and the write of
-   the same entry are separate RAM cycles, and a held cycle writes one
-   entry and reads the next, which is in the other RAM.
+   uncorrectable error is left as it is, logged and reported for repair.
+   CHECK reads entry ``_top16`` and returns ``idx_upd_op_bad`` with
+   ``done``, set when the entry read with an uncorrectable error. WRITE
+   writes entry ``_top16`` whole with fresh check bits: short part
+   (``_cover_valid``, ``_cover_len``, ``_cover_nh``) and mask ``_mask``,
+   whatever its read gave. CHECK and WRITE neither log nor report the
+   entry. The walk uses every cycle in which no lookup reads the RAM it
+   needs. A read and the write of the same entry are separate RAM cycles,
+   and a held cycle writes one entry and reads the next, which is in the
+   other RAM.
+
+jl_idx to jl_upd
+   ``idx_upd_bad_valid`` with ``_family`` and ``_top16``, and
+   ``upd_idx_bad_ready``, is the queue of index entries that read with an
+   uncorrectable error (see Index repair).
 
 jl_upd to jl_bf
    ``upd_bf_wr_req`` writes word ``_word`` of bank ``_bank`` with ``_data``
    and its parity, in a cycle the bank does not read, or ahead of the queue
    after 16 cycles of waiting. ``upd_bf_init_req`` writes every word of
    every bank to 0. ``bf_upd_perr_*`` is a valid/ready queue of words that
-   read with bad parity; ``jl_bf`` drops a report when its queue of 4 is
-   full, and the engine rewrites each reported word from its counter beat
-   between commands.
+   read with bad parity, and the engine rewrites each reported word from
+   its counter beat between commands. A word whose report cannot be queued
+   is reported again the next time a lookup reads it (see "Parity").
 
 jl_upd to jl_prb
    ``upd_prb_req`` with ``_write`` clear reads bucket ``_bucket`` of bank
@@ -218,6 +544,277 @@ Error records and statistics
    in 31:0, as in interface.rst) carries at most one record per unit per
    cycle; ``*_err_drop`` pulses for a further error in the same cycle.
    ``*_stat_*`` are per-cycle event counts that ``jl_csr`` accumulates.
+
+Filter stage
+------------
+
+The filter stage (``jl_bf``) takes one lookup a cycle from the front end
+and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
+or to ``jl_rob`` when it has none. It is built from six parts, one module
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - module
+     - contents
+   * - pack
+     - ``jl_bf_pack``
+     - slot selection, the identical-lookup check, probe-work return at the
+       mask
+   * - input buffer
+     - ``jl_bf_buf``
+     - 8 packed lookups, in order
+   * - issue
+     - ``jl_bf_issue``
+     - the window (one lookup), bank grants, 64 staging ports, bank room
+   * - bank (x32)
+     - ``jl_bf_bank``
+     - 8-entry queue, read pick and coalescing, held word, two testers, two
+       answer ports, the RAM
+   * - reassembly
+     - ``jl_bf_reasm``
+     - 16 lookups with slot state, release, probe-work return at release
+   * - top
+     - ``jl_bf``
+     - engine writes and initialisation, parity log and repair reports,
+       statistics, buffer credits
+
+Packing
+~~~~~~~
+
+A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
+``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
+bits that belong to the family (the low 16 for IPv4), none when the entry
+is uncorrectable. ``jl_bf_pack`` counts, for every queried length, the
+queried lengths above it, and puts the hash (53 bits: bank, word, six bit
+positions) of the longest queried length into slot 0, the next into slot 1,
+and so on up to slot 7. A slot is the hash alone, because reassembly
+recovers the slot's length from the mask with the same count. Queried
+lengths past the eighth get no query and are positive. Probing runs longest
+first and stops at a clean match, so these extra positives only cost a probe
+when the lookup's answer is shorter than them. With the route mix of the
+performance tests (IPv4 lengths 17 to 24, thirteen IPv6 lengths above /16)
+a /16 rarely holds more than eight lengths.
+
+The count is split into six groups of eight lengths: a count within the
+group and a sum of the group totals above, saturating at 8. With the 48-way
+select of each slot it is the longest path of the stage, about the depth
+of a 32-bit add, and it starts from registers in ``jl_idx`` and ``jl_req``.
+
+The packed record is the context (slot, family, prefix, short match,
+uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
+(8 x 53), eight slot-valid bits and the follower bit, 580 bits in all. It
+goes straight into the window when the window takes a lookup in that cycle
+and the buffer is empty, and into the buffer otherwise. ``jl_bf_pack`` also
+returns ``reserved - popcount(mask)`` probe-work credits one cycle later.
+
+Identical lookups
+~~~~~~~~~~~~~~~~~
+
+Back-to-back lookups of one flow are common, and a stream of one address
+whose /16 has three lengths in one bank would need three reads of that bank
+per lookup. A lookup therefore borrows the filter answers of the lookup
+that arrived just before it (the leader) when all of the following hold:
+
+* both have the same family and the same non-empty queried-length mask,
+* their prefixes agree on the top L bits, where L is the longest queried
+  length,
+* no engine write request was up in any cycle from the leader's acceptance
+  to the follower's acceptance, both included.
+
+``jl_req`` computes ``req_bf_same``: bit ``i`` is set when the family
+matches the previous accepted lookup, the prefixes agree on their top
+``17 + i`` bits, and the previous acceptance and this one lie in a quiet
+interval. The quiet flag is a register set at each acceptance and cleared
+in any cycle in which ``upd_idx_op_req``, ``upd_bf_wr_req``,
+``upd_bf_init_req``, ``upd_prb_req`` with ``upd_prb_write`` set, or
+``upd_prb_init_req`` is high. ``jl_bf_pack`` keeps the previous lookup's
+queried mask and marks the lookup a follower when the masks are equal and
+non-zero and ``same`` covers every queried length. A follower issues no
+query, has no pending slot, and when it reaches the head of reassembly it
+is released with the positive set of the lookup released just before it,
+which is its leader. Followers chain: in a stream of identical lookups only
+the first issues queries.
+
+Why this cannot produce a third answer. A request level is high from
+before the unit's RAM write until after its ``done``, so a cycle without
+any of the five levels high has no on-chip engine write. For a chain
+leader, followers 1 to n, no such write happened between the leader's
+acceptance and the last follower's acceptance. Every filter read of the
+leader happens after the leader's acceptance. A read before the follower's
+acceptance therefore returned what a read at the follower's acceptance
+would have returned, and a read after it falls inside the follower's own
+lifetime, which ends after the leader's. So the follower's answer is built
+from the index entry, filter words and hash buckets as they stood at
+times within its own lifetime, as for any other lookup. The fence bounds
+that lifetime to at most one command's writes, and the write orders keep
+every valid hash entry covered by its mask bit and filter bits at every
+instant, so each partial view gives the answer before or after that
+command. The rule is conservative: an index walk or a bucket write keeps
+the next lookup of a stream from borrowing even when it touches another
+/16 or bucket, and the stream then issues queries for one lookup.
+
+Issue
+~~~~~
+
+The window holds one lookup with its slots and a pending bit per slot. A
+slot's rank is the number of pending slots below it that go to the same
+bank. In each cycle slot ``j`` issues when its rank is 0 and its bank has
+room for one, or its rank is 1 and its bank has room for two. Port ``p`` of
+bank ``b`` is driven by the slot of bank ``b`` and rank ``p``, an AND-OR
+over eight slots, and the port is registered (staging, 2 x 32 ports of
+``BF_WORD_AW + 36 + 7`` bits: word, bit positions, reassembly entry and
+slot). When the last pending slot issues, the window takes the next
+lookup in the same cycle, from the buffer head or the input, and allocates
+its reassembly entry, so a lookup whose slots use at most two ports of any
+bank passes in one cycle. A lookup with three or more slots in one bank
+stays a second cycle, and a full bank or a full reassembly holds the
+window. The buffer then fills, and ``jl_req`` stops when its eight credits
+are gone.
+
+The issue stage keeps a room count per bank (0 to 8), less the queries
+issued and plus the entries the bank freed, which reach it one cycle late.
+
+Bank
+~~~~
+
+Each bank holds up to 8 queries, each in a state: waiting or read. In a
+cycle in which the bank may read, the oldest waiting query (an incoming
+one when none waits) gives the word, and every waiting or incoming query
+for that word becomes read. The RAM is addressed straight from this pick,
+so a query that finds its bank idle is read in the cycle it arrives. The
+read word (65 bits with parity) is tested in the next cycle and also kept
+in the bank's held-word register. Each cycle the bank answers the two
+lowest-numbered read queries, by selecting the six bits of the word (RAM
+output in the first cycle of a group, held word after) and ANDing them; a
+bad parity makes the answer positive. An answer is (valid, positive,
+reassembly entry, slot), registered at the bank, and its entry is freed.
+The bank may read when at most two read queries remain to be answered, so
+a new word reaches the testers only after the previous group is done. A
+group of g queries therefore takes ``ceil(g/2)`` cycles, and a bank keeps
+answering two queries a cycle, the rate at which it takes them in.
+
+An engine write takes the RAM in a cycle in which the bank does not read,
+or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
+writes every word of every bank and blocks reads while it runs. A write
+never changes a group that has been read, because its answers come from
+the held word.
+
+Reassembly
+~~~~~~~~~~
+
+Reassembly is a ring of 16 entries in arrival order. An entry holds the
+context, the queried-length mask, the follower bit and a pending and a
+positive bit per slot. The 64 answer ports set and clear these bits through
+a decode of their 7-bit tag. The head is released when it has no pending
+slot, counting this cycle's answers, so a lookup leaves in the cycle its
+last answer arrives. Its positive lengths are the queried lengths ranked
+past 7 and those of the slots that answered positive (the rank is recomputed
+from the head's mask), or for a follower the positive set of the lookup
+released before. The release registers drive ``bf_prb_*`` or ``bf_rob_*``.
+A later pipeline stage returns ``popcount(mask) - popcount(positive)``
+probe-work credits and counts the positives.
+
+Parity
+~~~~~~
+
+Each read with bad parity is one error. The top level logs the one from the
+lowest-numbered bank on ``bf_err_valid`` and counts the others of the same
+cycle on ``bf_err_drops`` (6 bits), which ``jl_csr`` adds into the
+statistic at 0x18C.
+
+For repair, each bank has one pending report (word address). A bad read
+fills it when it is empty, and a round-robin pick moves one pending report
+a cycle into the 4-entry queue to ``jl_upd``. A bad read that finds its
+bank's report taken by another word is not queued. The word is still bad,
+and every read of it answers positive and is reported again, so it is
+queued at a later read. The queue itself never drops. A word can be queued
+twice, and the engine then rewrites it twice from the same counters.
+
+Latency
+~~~~~~~
+
+An unloaded lookup with one query takes 5 cycles, from ``idx_bf_valid`` to
+``bf_prb_valid``. A lookup with no query reaches ``bf_rob_valid`` in 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - pack, into the window (register)
+   * - t+1
+     - grant and select, staging register
+   * - t+2
+     - bank pick, RAM read
+   * - t+3
+     - test, answer register
+   * - t+4
+     - reassembly update and release, output register
+   * - t+5
+     - ``bf_prb_valid``
+
+Full queues
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - when full
+   * - input buffer (8)
+     - never overflows: ``jl_req`` admits a lookup only with a credit
+   * - window (1)
+     - the next lookup waits in the buffer
+   * - bank queue (8)
+     - the slot waits in the window
+   * - answers (2 a bank)
+     - the bank does not read until at most two answers remain
+   * - reassembly (16)
+     - the window does not take a lookup
+   * - repair report (1 a bank, queue of 4)
+     - the word is reported again at its next read
+   * - error log (1 a cycle)
+     - further errors of the cycle counted in ``bf_err_drops``
+
+Cell budget
+~~~~~~~~~~~
+
+The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
+12), RAM macros excluded. The shares are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - budget (cells)
+     - main cost
+   * - pack
+     - 16,000
+     - 8 slots x 53 bits, 48-way select; length ranks
+   * - input buffer
+     - 10,000
+     - 8 x 580 bits and the head select
+   * - issue
+     - 28,000
+     - 64 ports x 8 slots x 55 bits, staging, window
+   * - banks (32)
+     - 90,000
+     - 2,800 a bank: queue 8 x 55 bits, age order, word compare, held
+       word, two testers of six 64-way selects
+   * - reassembly
+     - 28,000
+     - 64 answer ports decoded onto 16 x 8 slots, 16 x 160 bits of state,
+       release ranks
+   * - top
+     - 6,000
+     - engine ports, parity log and reports, statistics
+   * - total
+     - 178,000
+     -
 
 Update engine
 -------------
@@ -278,13 +875,147 @@ an outstanding write waits for its response. Each beat a command changes is
 read and written once, even when several of the route's six filter bits
 share a word.
 
+Index repair
+------------
+
+An index entry that reads with an uncorrectable error cannot be corrected
+from its check bits, but everything it holds can be derived again from state
+the engine owns. Its mask is the set of nonzero length counts of its family
+and /16 in counter memory, and its short part is the longest route of length
+16 or less that covers the /16, which the hash table holds. The engine
+rebuilds such an entry between commands and writes it back whole, in the way
+it rewrites a filter word with bad parity. Until then every lookup under the
+/16 is answered with the error flag.
+
+Detection and the report queue
+   ``jl_idx`` reports every uncorrectable read of an entry by a lookup, and
+   by a walk or mask update, as (family, /16) into a valid/ready queue of
+   four (``idx_upd_bad_*``). At most one report enters per cycle, the
+   lookup's first, then lane 0, then lane 1. A report equal to one already
+   queued is not queued again, so a stream of lookups to one bad /16 takes
+   one place. A report that finds the queue full, or loses to another in the
+   same cycle, is dropped. It is not lost for good: the entry stays
+   uncorrectable, and the next lookup or walk that reads it reports it
+   again. An entry that is never read again affects no answer. The error
+   record is logged as before, whether or not the report is queued. INIT
+   empties the queue, since every entry is rewritten.
+
+Choosing the next job
+   The engine starts a repair only from its idle state, never inside a
+   command, so no command's writes fall between a repair's reads and its
+   write. In the idle state it takes, in this order: initialisation, a
+   filter parity report, an index repair, a command. A command that is
+   waiting goes ahead of the next repair once a repair has run since the
+   last command was accepted (``upd_fix_yield_q``), so reports that keep
+   coming cannot hold commands off. A command that arrives during a repair
+   waits for it to finish, which ``s_cmd_tready`` shows. A repair is taken
+   from the retry slot when its wait has run out, otherwise from the head of
+   the queue. A queued report of the entry in the retry slot is popped and
+   discarded.
+
+Steps of a repair
+   #. Check. Index op CHECK reads the entry. If it reads without an
+      uncorrectable error the report is stale, because a repair or INIT
+      rewrote the entry after the report was made, and the repair ends
+      there without a write.
+   #. Mask. The engine reads the length counts of the (family, /16), ``n``
+      single beats at ``LCNT_BASE + 256 * (family * 65536 + top16) + 32 *
+      k``, with ``n`` 2 for IPv4 (lengths 17 to 32) and 6 for IPv6 (17 to
+      64), up to four outstanding. Mask bit ``8k + j`` is set when count
+      ``j`` of beat ``k`` (bits ``32j+31:32j``) is nonzero. The reads come
+      first because a counter memory error then ends the repair before the
+      long search.
+   #. Short part. The engine runs the covering search of a short delete
+      with the key (family, L, top16 followed by zeros) at L = 16, 15 down
+      to 0, reading both candidate buckets at each length. The first length
+      with a clean match gives (valid, L, next hop). No match down to 0
+      gives the empty short part (valid 0, length 0, next hop 0).
+   #. Fence. As before a command's first on-chip write, the engine waits
+      until every lookup accepted before the previous on-chip write has its
+      result.
+   #. Write. Index op WRITE writes the entry whole with fresh check bits.
+      Its lane reads the entry first, like any walk, and writes whatever
+      the read gave.
+   #. Snapshot. The fence snapshot is retaken after the write, as after a
+      parity rewrite, and ``upd_stat_rebuild`` pulses.
+
+Errors and retry
+   A repair fails, and writes nothing, when a length-count read returns
+   SLVERR or DECERR, or when a length in the search has no clean match and
+   an uncorrectable entry in either bucket. That entry might hold the route
+   of that length, and a rebuilt short part could then give a wrong next hop
+   without the error flag, so we leave the index entry bad. The memory error
+   is logged by ``jl_upd_mem`` and sets MEM_ERR and CNT_STALE, and the hash
+   entry is logged by ``jl_prb`` as for any engine read. The failed entry
+   goes to the one-entry retry slot, and its repair starts again
+   ``JL_FIX_RETRY_WAIT`` (1,024) cycles later. The wait keeps a persistent
+   error, such as a hash entry that only Clear entry can mend, from taking
+   the engine away from commands. If the slot is already taken, the failed
+   entry is dropped and is reported again on its next read. A mask is never
+   written from a failed read, because the write step is reached only when
+   all ``n`` responses were OKAY. INIT clears the retry slot.
+
+What a lookup sees
+   Before the write the entry reads uncorrectable. The lookup gets short
+   valid 0 and an empty mask from ``jl_idx``, is answered with the error
+   flag, logs a record and, unless a report of the entry is already queued,
+   reports it. The write is one RAM write of the whole word, and a lookup
+   whose index read comes after it sees the rebuilt entry. No command runs
+   between the check and the write, so the counts and buckets read are
+   those of the current table. The short part is then exactly what the
+   commands would have left, and the mask has a bit for every length with a
+   route, plus bits of counts left too high by counter memory errors, which
+   the specification allows. The engine's own reads of the entry (CHECK and
+   the read of WRITE) are neither logged nor reported again.
+
+Bound from detection to repair
+   Take a report that reaches an idle engine with the queue otherwise empty,
+   no command arriving, no error during the repair, and no on-chip write in
+   the 1,024 cycles before, so the fence is already clear. From the cycle
+   the lookup's error record leaves ``jl_idx`` to the cycle of the RAM
+   write, the repair takes at most
+
+   ``T = 3 + T_check + T_mask(n) + 17 * T_len + T_write``
+
+   .. list-table::
+      :header-rows: 1
+
+      * - term
+        - bound (cycles)
+        - what it covers
+      * - ``T_check``
+        - ``8 + W``
+        - op request, one lane read, decode, ``done``
+      * - ``T_mask(n)``
+        - ``2n + ceil(n/4) * (M + 1) + 3``
+        - ``n`` reads, one address every two cycles, four outstanding
+      * - ``T_len``
+        - ``6 + 2 * (B + 4)``
+        - key hash (4), two bucket reads, compare and decision
+      * - ``T_write``
+        - ``10 + 2W``
+        - op request, lane read, decode, queued write
+
+   ``M`` is the counter memory latency, from ``arvalid`` to the matching
+   ``rvalid`` with ``rready`` high. ``W`` is the wait for a cycle of the
+   entry's index RAM that no lookup uses, 0 without lookups to that RAM and
+   at most ``JL_HOLD_WAIT + WRITE_SHARE + 2`` under full lookup traffic to
+   it. ``B`` is the wait for a hash-table bank, at most ``JL_HOLD_WAIT``
+   (16). Without lookups, an IPv6 entry with M = 10 takes at most
+   ``3 + 8 + 37 + 17 * 14 + 10 = 296`` cycles, and an IPv4 entry at most
+   ``3 + 8 + 18 + 238 + 10 = 277``. Each report queued ahead adds one
+   repair, and a fence still open after a recent write adds its wait, at
+   most the 1,024-cycle lookup bound.
+
 Latency and timing as built
 ---------------------------
 
-An unloaded lookup with one probe takes 18 cycles from acceptance to its
-response handshake. The stages are below. Each further probe of the same
-lookup adds about 8 cycles, because the lookup goes back through the
-lane's age pick.
+An unloaded lookup with one probe takes 14 cycles from acceptance to
+``m_rsp_tvalid``, with the stages below, and each further probe of the same
+lookup adds 3 cycles. A lookup with no positive length leaves ``jl_bf`` for
+``jl_rob`` at the point where it would otherwise reach ``jl_prb`` and takes
+10 cycles. The probe and release rows are checked cycle by cycle by the unit
+testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``).
 
 .. list-table::
    :header-rows: 1
@@ -294,13 +1025,13 @@ lane's age pick.
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
    * - filter ranks, window, bank queue, filter read and test,
-       reassembly (an empty bank queue is read on arrival, and a lookup
-       leaves in the cycle its last answer arrives)
-     - 7
-   * - probe pick, hash, bank grant, bucket read, ECC, compare
+       reassembly
      - 5
-   * - result into the head slot, response register
-     - 2
+   * - probe: key, hash, bank grant, read with raw compare and syndromes
+       (cycle 0 to 3 of "Timing of one probe")
+     - 4
+   * - decision into ``jl_rob`` and the output register
+     - 1
 
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro
@@ -342,4 +1073,6 @@ There is one clock and one active-low reset, asserted asynchronously and
 released through ``jl_rst_sync``. Reset clears all control state but not
 the RAMs. SECDED corrects single-bit errors on every read and flags double
 errors. A bad filter parity makes the query positive, is logged, and the
-word is rewritten from its counters between commands.
+word is rewritten from its counters between commands. An uncorrectable index entry is
+rebuilt from the length counts and the hash table between commands (Index
+repair).
