@@ -30,7 +30,7 @@ PNR_CORES ?= 4
 
 include tools/tools.mk
 
-.PHONY: FORCE check lint elab test perf flow-home synth pnr pnr-unit pnr-signoff pnr-lec pnr-report gate gate-test gate-reset mutants mutants-draw coverage formal tool-versions clean
+.PHONY: FORCE check lint elab test perf flow-home synth pnr pnr-unit pnr-report gate gate-test gate-reset mutants mutants-draw coverage formal tool-versions clean
 
 check: lint elab test
 
@@ -123,19 +123,27 @@ $(PNR_UNIT_DIR)/synth/$(UNIT).v: $(RTL_FILES) $(SDC) $(PNR_CONFIG) | flow-home
 	date +%s > $(PNR_UNIT_DIR)/start_time
 	$(SYNTH_CMD) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1 || { tail -20 $(PNR_UNIT_DIR)/synth/synth.log; exit 1; }
 
-pnr-unit: $(PNR_UNIT_DIR)/synth/$(UNIT).v
-	$(PNR_FLOW_CMD) > $(PNR_UNIT_DIR)/flow.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/flow.log; exit 1; }
+# Each step leaves a stamp, so a later call goes on from the first step
+# whose inputs changed.
+pnr-unit: $(PNR_UNIT_DIR)/flow.done
 	status=0; \
-	$(MAKE) --no-print-directory pnr-signoff || status=1; \
-	$(MAKE) --no-print-directory pnr-lec || status=1; \
-	date +%s > $(PNR_UNIT_DIR)/end_time; \
+	$(MAKE) --no-print-directory $(PNR_UNIT_DIR)/signoff.done || status=1; \
+	$(MAKE) --no-print-directory $(PNR_UNIT_DIR)/lec.done || status=1; \
 	exit $$status
 
-pnr-signoff:
-	$(PNR_SIGNOFF_CMD) > $(PNR_UNIT_DIR)/signoff.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/signoff.log; exit 1; }
+$(PNR_UNIT_DIR)/flow.done: $(PNR_UNIT_DIR)/synth/$(UNIT).v
+	rm -f $(PNR_UNIT_DIR)/signoff.done $(PNR_UNIT_DIR)/lec.done
+	$(PNR_FLOW_CMD) > $(PNR_UNIT_DIR)/flow.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/flow.log; exit 1; }
+	touch $@
 
-pnr-lec:
+$(PNR_UNIT_DIR)/signoff.done: $(PNR_UNIT_DIR)/flow.done tools/pnr_signoff.tcl
+	$(PNR_SIGNOFF_CMD) > $(PNR_UNIT_DIR)/signoff.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/signoff.log; exit 1; }
+	touch $@
+
+$(PNR_UNIT_DIR)/lec.done: $(PNR_UNIT_DIR)/flow.done
 	$(PNR_LEC_RECIPE)
+	date +%s > $(PNR_UNIT_DIR)/end_time
+	touch $@
 
 # gate-level checks of the whole block at the layout's reduced sizes, with
 # our own models of the RAM macros (dv/gate), outside the per-landing CI
