@@ -221,4 +221,4 @@ tool-versions:
 	$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lint elab test synth pnr mutants sim-cache)
+	rm -rf $(addprefix $(BUILD)/,lint elab test synth pnr gate mutants sim-cache)
