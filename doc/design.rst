@@ -67,19 +67,19 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` packs the hashes of the lookup's eight longest present lengths
-into eight slots as it arrives, so the input buffer holds 53 bits a query
-instead of 48 hashes. Present lengths beyond the eighth are not queried and
-count as positive. A lookup identical to the one before it issues no query
-and takes that lookup's positive lengths. The issue stage sends each slot
-to its bank, up to two a bank per cycle. Each bank reads one word a cycle,
-the read answers every query waiting in the bank for that word, and the
-bank hands the answers to reassembly at two a cycle. A query is positive
-when all six of its bits are set or the word's parity is bad. Reassembly
-holds 16 lookups in arrival order and releases the oldest one per cycle
-once none of its slots is pending. A lookup with no positive length, or
-with an uncorrectable index entry, goes straight to ``jl_rob``. The section
-"Filter stage" below gives the details.
+``jl_bf`` packs the hashes of the lookup's queried lengths into sixteen
+slots as it arrives, so the input buffer holds 53 bits a query instead of
+48 hashes. A lookup with more than sixteen queried lengths gets its hashes
+again from ``jl_req`` for each further pass of eight. A lookup identical
+to the one before it issues no query and takes that lookup's positive
+lengths. The issue stage sends each slot to its bank, up to two a bank per
+cycle. Each bank reads one word a cycle, the read answers every query
+waiting in the bank for that word, and the bank hands the answers to
+reassembly one a cycle. A query is positive when all six of its bits are
+set or the word's parity is bad. Reassembly holds 16 entries in arrival
+order and releases the oldest lookup once none of its slots is pending. A
+lookup with no positive length, or with an uncorrectable index entry, goes
+straight to ``jl_rob``. The section "Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. A lookup that
@@ -112,15 +112,18 @@ returns ``reserved - popcount(mask)`` when it reads the lookup's mask and
 ``popcount(mask) - popcount(positives)`` when it releases the lookup (all
 that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
 and the lookup's remaining positive lengths when it ends. The pool,
-``PROBE_POOL`` (default 512), bounds the probing queued ahead of any lookup,
-which keeps a lookup positive at every length under 1,024 cycles.
+``PROBE_POOL`` (default 512, and never above 512 because a larger write
+stores 512), bounds the probing queued ahead of any lookup, which keeps a
+lookup positive at every length under 1,024 cycles. A larger pool would let
+more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
+would no longer hold.
 
 Probe loop
 ----------
 
 Each lane is a loop of stages around its bank request. A lookup enters the
-loop either straight from ``jl_bf`` (when the lane is idle) or through the
-age pick, probes its longest remaining positive length, and on a miss goes
+loop either straight from ``jl_bf`` (when the lane has nothing waiting for
+the pick) or through the age pick, probes its longest remaining positive length, and on a miss goes
 round again with the next length without passing the pick. Cycle numbers
 below count from the cycle in which ``bf_prb_valid`` is high.
 
@@ -191,34 +194,62 @@ it.
      - 26
      - on arrival (valid, length and next hop of the short match)
 
-A slot is ready when it is active and not in flight. The pick is the one
-already described: in each group of eight the lowest ready slot at or above
-the head and the lowest overall, then the first such group, registered after
-each level.
+A slot is ready when it is active and not in flight. The pick works in two
+registered levels: level one finds, in each group of eight, the lowest ready
+slot at or above the head and the lowest overall; level two takes the first
+group with a winner at or above the head, else the first group with any
+winner, and fires that slot. The fired slot's ``inflight`` bit is set at the
+end of the cycle, but level one registered it as a winner again in that same
+cycle, so level two masks the slot it fired in the previous cycle. With that
+mask level two only ever fires a ready slot (checked by assertion and proved
+by ``formal/jl_prb``), and a lookup never has two places in the loop.
+
+Stage hand-over
+~~~~~~~~~~~~~~~
+
+The stages ahead of the request register move on registered valids, and
+none is loaded over a lookup that stays:
+
+- P2 moves on only when the key register can take its slot.
+- The key register moves on only when the spare is empty. Its key then goes
+  to the request register if that is free (and no retry takes it), and to
+  the spare otherwise. It can take a new key when it is empty or hands its
+  key on in that cycle.
+- The spare goes only into the request register, ahead of the key register.
+
+When the request register stays busy, the spare fills, then the key
+register and P2 hold and the pick does not fire (level two fires only when
+P2 can move). No lookup is dropped. The bypass loads the key register with
+an arriving lookup only in a cycle in which P2 is empty, level one holds no
+winner (so nothing fires), and the key register is empty or hands its key on.
+Otherwise the arrival waits in the ready set, which is always possible
+because every slot has its context.
 
 Probe record
 ~~~~~~~~~~~~
 
 From the request register on, a probe carries its own record: slot, family,
-length, 65-bit marker, the prefix masked to the length, banks A and B (both
-as numbers and as one-hot masks), buckets A and B, ``rem`` (the positive
-lengths below this one) and the short match. The decision register holds
+length, the 65-bit marker (the prefix masked to the length, followed by the
+length's marker bit), banks A and B (both as numbers and as one-hot masks),
+buckets A and B, ``rem`` (the positive lengths below this one) and the short
+match. The decision register holds
 the same record again for the next length, complete with its hash, so a
 retry only copies it into the request register.
 
 Next length ahead
 ~~~~~~~~~~~~~~~~~
 
-The key of the next length depends only on ``rem`` and the masked prefix,
-both in the request register. While the request waits for its grant, a
-log-depth prefix OR over ``rem`` finds the next length, masks the prefix to
-it and takes it out of ``rem``. The read stage registers this key on the
-grant. In the read cycle a second H3 unit of the lane hashes it and the
-bank logic of the hash stage turns the hash into banks and buckets, and the
-decision register takes the finished request for the next length. It is
-computed for every probe with lengths left and used only on a miss, so it
-costs no probe and no credit. A lookup never probes a length that
-longest-first order would not reach.
+The key of the next length depends only on ``rem`` and the marker, both in
+the request register. While the request waits for its grant, a log-depth
+prefix OR over ``rem`` finds the next length, masks the marker's prefix bits
+to it (which also drops the current length's marker bit, as it lies past
+the next length's prefix) and takes the length out of ``rem``. The read
+stage registers this key on the grant. In the read cycle a second H3 unit
+of the lane hashes it and the bank logic of the hash stage turns the hash
+into banks and buckets, and the decision register takes the finished
+request for the next length. It is computed for every probe with lengths
+left and used only on a miss, so it costs no probe and no credit. A lookup
+never probes a length that longest-first order would not reach.
 
 Request and retry
 ~~~~~~~~~~~~~~~~~
@@ -235,7 +266,10 @@ this order:
 A retry that finds the request register held by another lookup's ungranted
 request is not kept waiting. Its lookup returns to the ready set: the
 context gets ``rem`` with the next length still in it and ``top`` pointing
-at that length, and ``inflight`` is cleared. The lookup then comes back
+at that length, and ``inflight`` is cleared. The context is written for
+every miss with lengths left, whether the retry gets in or not, so only the
+``inflight`` bit waits for the lane's grant and the grant does not reach
+the context's write enables. The lookup then comes back
 through the pick, key and hash stages and reaches the request register
 four cycles later than a retry would.
 This happens only under bank contention.
@@ -274,9 +308,10 @@ stage computes, side by side:
   parity of the 96 stored bits), and from it the clean bit: syndrome zero
   and parity even.
 
-The decision register takes the raw words, the eight match bits with the
-lowest matching entry as a one-hot, the eight clean bits and the eight
-syndromes.
+The decision register takes the raw words, the lowest matching entry as a
+one-hot, the eight clean bits and whether the probe has lengths left.
+Correction is left to the decision stage, because in the read cycle it
+would follow the syndrome and not fit beside it.
 
 When all eight entries are clean, each raw entry equals its corrected form
 and the decision is taken on the match bits:
@@ -295,9 +330,10 @@ Syndrome fall-back
 ~~~~~~~~~~~~~~~~~~
 
 When any of the eight entries is not clean the raw decision is not used.
-In the same decision cycle the lane corrects the eight entries from the
-registered syndromes, compares them again and registers the outcome in the
-fall-back register, which drives the result port in the next cycle. The
+In the same decision cycle the lane decodes the eight registered raw
+entries again (syndrome, correction, uncorrectable flag), compares the
+corrected entries and registers the outcome in the fall-back register,
+which drives the result port in the next cycle. The
 lookup thus pays one cycle.
 
 .. list-table::
@@ -411,11 +447,13 @@ levels of simple gates plus register overhead fits. The longest stages:
   and slot flags add about 7. The next hop path is an 8-way AND-OR, the
   kind select and the merge, about 10 levels. The retry load waits for the
   lane's grant (the request register must be free), about 13 levels to the
-  request mux. The fall-back correction (syndrome decode, flip, compare)
-  is about 13 levels and ends in the fall-back register.
+  request mux. The fall-back decode (syndrome, flip, compare) is about 20
+  levels and ends in the fall-back register, which has the whole cycle.
 
-The full-size synthesis of ``jl_prb`` in "Latency and timing as built" checks
-these counts.
+A full-size synthesis of ``jl_prb`` alone (see "Latency and timing as
+built") bears this out. Its estimate of the layout meets the clock with
+45 ps to spare, and its latest path is the read stage, from the read
+record to the clean bits.
 
 Unit boundaries
 ---------------
@@ -448,6 +486,11 @@ jl_req to jl_bf
    ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
    the input buffer or straight from the input. ``jl_req`` admits a lookup
    only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
+   ``bf_req_replay_valid`` (registered, one cycle) with ``_family`` and
+   ``_prefix`` asks for a lookup's hashes again. ``jl_req`` refuses intake
+   in that cycle, sends the prefix down its hash stages in the gap, and
+   raises ``req_bf_replay`` with the hashes on ``req_bf_hash`` four cycles
+   later, in a cycle without ``req_bf_valid``.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
@@ -494,10 +537,11 @@ jl_upd to jl_idx
    uncorrectable error is left as it is, logged and reported for repair.
    CHECK reads entry ``_top16`` and returns ``idx_upd_op_bad`` with
    ``done``, set when the entry read with an uncorrectable error. WRITE
-   writes entry ``_top16`` whole with fresh check bits: short part
-   (``_cover_valid``, ``_cover_len``, ``_cover_nh``) and mask ``_mask``,
-   whatever its read gave. CHECK and WRITE neither log nor report the
-   entry. The walk uses every cycle in which no lookup reads the RAM it
+   ignores what it reads and writes entry ``_top16`` whole with fresh check
+   bits: short part (``_cover_valid``, and ``_cover_len`` and ``_cover_nh``,
+   which are written as 0 when ``_cover_valid`` is clear) and mask
+   ``_mask`` (bits 15:0 for IPv4). CHECK and WRITE neither log nor report
+   the entry. The walk uses every cycle in which no lookup reads the RAM it
    needs. A read and the write of the same entry are separate RAM cycles,
    and a held cycle writes one entry and reads the next, which is in the
    other RAM.
@@ -513,8 +557,9 @@ jl_upd to jl_bf
    after 16 cycles of waiting. ``upd_bf_init_req`` writes every word of
    every bank to 0. ``bf_upd_perr_*`` is a valid/ready queue of words that
    read with bad parity, and the engine rewrites each reported word from
-   its counter beat between commands. A word whose report cannot be queued
-   is reported again the next time a lookup reads it (see "Parity").
+   its counter beat between commands (see Index repair for the order of
+   jobs). A word whose report cannot be queued is reported again the next
+   time a lookup reads it (see "Parity").
 
 jl_upd to jl_prb
    ``upd_prb_req`` with ``_write`` clear reads bucket ``_bucket`` of bank
@@ -550,7 +595,7 @@ Filter stage
 
 The filter stage (``jl_bf``) takes one lookup a cycle from the front end
 and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
-or to ``jl_rob`` when it has none. It is built from six parts, one module
+or to ``jl_rob`` when it has none. It is built from seven parts, one module
 each.
 
 .. list-table::
@@ -560,26 +605,30 @@ each.
      - module
      - contents
    * - pack
-     - ``jl_bf_pack``
-     - slot selection, the identical-lookup check, probe-work return at the
-       mask
+     - ``jl_bf_pack``, ``jl_bf_rank``
+     - length ranks, slot selection, the identical-lookup check,
+       probe-work return at the mask
    * - input buffer
      - ``jl_bf_buf``
      - 8 packed lookups, in order
    * - issue
      - ``jl_bf_issue``
-     - the window (one lookup), bank grants, 64 staging ports, bank room
+     - the window, the spill register, bank grants, 64 staging ports, bank
+       room
    * - bank (x32)
      - ``jl_bf_bank``
-     - 8-entry queue, read pick and coalescing, held word, two testers, two
-       answer ports, the RAM
+     - 4-entry queue, read pick and coalescing, held word, one tester, one
+       answer port; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
-     - 16 lookups with slot state, release, probe-work return at release
+     - 16 entries with slot state, release, probe-work return at release
+   * - parity
+     - ``jl_bf_perr``
+     - error log, dropped-record count, repair reports
    * - top
      - ``jl_bf``
-     - engine writes and initialisation, parity log and repair reports,
-       statistics, buffer credits
+     - replay queue and pass register, engine writes and initialisation,
+       statistics, buffer and probe-work credits
 
 Packing
 ~~~~~~~
@@ -587,28 +636,38 @@ Packing
 A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 ``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
 bits that belong to the family (the low 16 for IPv4), none when the entry
-is uncorrectable. ``jl_bf_pack`` counts, for every queried length, the
-queried lengths above it, and puts the hash (53 bits: bank, word, six bit
-positions) of the longest queried length into slot 0, the next into slot 1,
-and so on up to slot 7. A slot is the hash alone, because reassembly
-recovers the slot's length from the mask with the same count. Queried
-lengths past the eighth get no query and are positive. Probing runs longest
-first and stops at a clean match, so these extra positives only cost a probe
-when the lookup's answer is shorter than them. With the route mix of the
-performance tests (IPv4 lengths 17 to 24, thirteen IPv6 lengths above /16)
-a /16 rarely holds more than eight lengths.
-
-The count is split into six groups of eight lengths: a count within the
-group and a sum of the group totals above, saturating at 8. With the 48-way
-select of each slot it is the longest path of the stage, about the depth
-of a 32-bit add, and it starts from registers in ``jl_idx`` and ``jl_req``.
+is uncorrectable. ``jl_bf_rank`` gives every queried length its rank, the
+number of queried lengths above it, counted in six groups of eight and
+summed over the groups above. ``jl_bf_pack`` puts the hash (53 bits: bank,
+word, six bit positions) of rank j into slot j, for ranks 0 to 15. Rank r
+belongs to reassembly entry r / 8 of the lookup, slot r mod 8.
 
 The packed record is the context (slot, family, prefix, short match,
 uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
-(8 x 53), eight slot-valid bits and the follower bit, 580 bits in all. It
-goes straight into the window when the window takes a lookup in that cycle
-and the buffer is empty, and into the buffer otherwise. ``jl_bf_pack`` also
-returns ``reserved - popcount(mask)`` probe-work credits one cycle later.
+(16 x 53), sixteen slot-valid bits, the follower bit, the number of
+reassembly entries (span, 1 to 6) and the number of queried lengths, 1,021
+bits in all. It goes straight into the window when the window takes a
+lookup in that cycle and the buffer is empty, and into the buffer
+otherwise. ``jl_bf_pack`` also returns ``reserved - popcount(mask)``
+probe-work credits one cycle later.
+
+Sixteen slots cover every IPv4 lookup and the thirteen IPv6 lengths above
+/16 of the performance tests' route mix. With eight slots, 13% of the
+lookups of ``t_perf_lookup`` (reduced size) needed a further pass, which
+held the rate at 0.78.
+
+Further passes. Every queried length is tested. When the window takes a
+lookup with more than sixteen queried lengths, its prefix, family, mask,
+first reassembly entry and span go into a two-entry replay queue (the
+window does not take such a lookup while the queue is full). The queue head
+asks ``jl_req`` for the hashes of pass 2, and four cycles later the
+returning hashes go through the same pack logic with ranks 16 to 23
+selected into slots 0 to 7. These slots wait in the pass register, which
+the window takes ahead of the buffer, and the next pass is asked for once
+the window has taken it. A pass costs one refused intake cycle and about
+six cycles, so a lookup with n > 16 queried lengths is released about
+``6 * (ceil(n/8) - 2)`` cycles later than one with sixteen, and a run of
+such lookups goes at about one lookup in that many cycles.
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -636,7 +695,9 @@ non-zero and ``same`` covers every queried length. A follower issues no
 query, has no pending slot, and when it reaches the head of reassembly it
 is released with the positive set of the lookup released just before it,
 which is its leader. Followers chain: in a stream of identical lookups only
-the first issues queries.
+the first issues queries. The query statistic counts a follower's lengths
+as queries, answered by its leader's reads. Followers borrow filter
+answers only, and every lookup of the stream still probes the hash table.
 
 Why this cannot produce a third answer. A request level is high from
 before the unit's RAM write until after its ``done``, so a cycle without
@@ -659,42 +720,51 @@ the next lookup of a stream from borrowing even when it touches another
 Issue
 ~~~~~
 
-The window holds one lookup with its slots and a pending bit per slot. A
-slot's rank is the number of pending slots below it that go to the same
-bank. In each cycle slot ``j`` issues when its rank is 0 and its bank has
-room for one, or its rank is 1 and its bank has room for two. Port ``p`` of
-bank ``b`` is driven by the slot of bank ``b`` and rank ``p``, an AND-OR
-over eight slots, and the port is registered (staging, 2 x 32 ports of
-``BF_WORD_AW + 36 + 7`` bits: word, bit positions, reassembly entry and
-slot). When the last pending slot issues, the window takes the next
-lookup in the same cycle, from the buffer head or the input, and allocates
-its reassembly entry, so a lookup whose slots use at most two ports of any
-bank passes in one cycle. A lookup with three or more slots in one bank
-stays a second cycle, and a full bank or a full reassembly holds the
-window. The buffer then fills, and ``jl_req`` stops when its eight credits
-are gone.
+The window holds one lookup (or one further pass) with its slots and a
+pending bit per slot. A slot's rank in its bank is the number of pending
+slots below it that go to the same bank, plus one when the spill register
+holds a slot of that bank. In each cycle a slot issues when its rank is 0
+and its bank has room for one, or its rank is 1 and its bank has room for
+two. Port ``p`` of bank ``b`` is driven by the spill (port 0) or the slot
+of bank ``b`` and rank ``p``, an AND-OR over seventeen sources, and the
+port is registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits:
+word, bit positions, reassembly entry and slot).
 
-The issue stage keeps a room count per bank (0 to 8), less the queries
-issued and plus the entries the bank freed, which reach it one cycle late.
+The window takes the next lookup in the same cycle when no slot is left,
+or when one slot is left and the spill register is free or issues in that
+cycle; the leftover slot then moves to the spill register. A lookup
+therefore stays a second cycle only when two or more slots are left over.
+With k queried lengths spread uniformly over 32 banks, some bank gets
+three or more with probability 0.0093 (k = 5), 0.0182 (k = 6), 0.0310
+(k = 7) and 0.0484 (k = 8), which would cap a one-lookup window without a
+spill at 0.991 to 0.954 lookups a cycle. With the spill the window stalls
+only when two slots are left over (four in one bank, two triples, or a
+pair in the bank of the spill's slot), about 0.2% of lookups at k = 8 and
+0.02% at k = 5. A full bank or a full reassembly holds the window. The
+buffer then fills, and ``jl_req`` stops when its eight credits are gone.
+
+The issue stage keeps a room count per bank (0 to 4), less the queries
+issued and plus the entry the bank freed, which reaches it one cycle late.
 
 Bank
 ~~~~
 
-Each bank holds up to 8 queries, each in a state: waiting or read. In a
+Each bank holds up to 4 queries, each in a state: waiting or read. In a
 cycle in which the bank may read, the oldest waiting query (an incoming
 one when none waits) gives the word, and every waiting or incoming query
 for that word becomes read. The RAM is addressed straight from this pick,
 so a query that finds its bank idle is read in the cycle it arrives. The
 read word (65 bits with parity) is tested in the next cycle and also kept
-in the bank's held-word register. Each cycle the bank answers the two
-lowest-numbered read queries, by selecting the six bits of the word (RAM
+in the bank's held-word register. Each cycle the bank answers its
+lowest-numbered read query, by selecting the six bits of the word (RAM
 output in the first cycle of a group, held word after) and ANDing them; a
 bad parity makes the answer positive. An answer is (valid, positive,
 reassembly entry, slot), registered at the bank, and its entry is freed.
-The bank may read when at most two read queries remain to be answered, so
-a new word reaches the testers only after the previous group is done. A
-group of g queries therefore takes ``ceil(g/2)`` cycles, and a bank keeps
-answering two queries a cycle, the rate at which it takes them in.
+The bank may read when at most one read query remains to be answered, so a
+new word reaches the tester only after the previous group is done. A group
+of g queries therefore takes g cycles. A bank answers one query a cycle,
+which matches the one word it reads a cycle, and coalescing saves reads
+and RAM power rather than answer slots.
 
 An engine write takes the RAM in a cycle in which the bank does not read,
 or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
@@ -705,39 +775,59 @@ the held word.
 Reassembly
 ~~~~~~~~~~
 
-Reassembly is a ring of 16 entries in arrival order. An entry holds the
-context, the queried-length mask, the follower bit and a pending and a
-positive bit per slot. The 64 answer ports set and clear these bits through
-a decode of their 7-bit tag. The head is released when it has no pending
-slot, counting this cycle's answers, so a lookup leaves in the cycle its
-last answer arrives. Its positive lengths are the queried lengths ranked
-past 7 and those of the slots that answered positive (the rank is recomputed
-from the head's mask), or for a follower the positive set of the lookup
-released before. The release registers drive ``bf_prb_*`` or ``bf_rob_*``.
-A later pipeline stage returns ``popcount(mask) - popcount(positive)``
-probe-work credits and counts the positives.
+Reassembly is a ring of 16 entries in arrival order. A lookup takes one
+entry per eight queried lengths (at least one), all allocated when the
+window takes it, so its entries are adjacent and a further pass finds its
+entry waiting. The first entry holds the context, the queried-length mask,
+the follower bit, the span and the number of queried lengths. Every entry
+holds a pending and a positive bit per slot, set for its slots at
+allocation. The 32 answer ports set and clear these bits through a decode
+of their 7-bit tag (entry, slot). The head lookup is released when none of
+its entries has a pending slot, counting this cycle's answers, so a lookup
+leaves in the cycle its last answer arrives. The positive bit of each
+queried length is the slot bit at its rank (recomputed from the mask), or
+for a follower the positive set of the lookup released before. The release
+registers drive ``bf_prb_*`` or ``bf_rob_*``.
+
+Release runs at one lookup a cycle, the arrival rate, so a delay of one
+lookup (two words in one bank, a spilled slot) would otherwise stay in the
+pipeline for every lookup behind it. When the head goes to ``jl_prb`` and
+the next lookup has a single entry, is not a follower, has all its answers
+and no positive slot, the next lookup goes to ``jl_rob`` in the same cycle.
+The two ports then carry different slots, and the probe result is the
+older one. A later pipeline stage returns ``popcount(mask) -
+popcount(positive)`` probe-work credits for a lookup to ``jl_prb`` and
+``popcount(mask)`` for one to ``jl_rob``, and counts the positives. A cycle
+can return more credits than ``bf_req_pcredit_ret`` carries (127); the
+excess goes out in the next cycle.
 
 Parity
 ~~~~~~
 
-Each read with bad parity is one error. The top level logs the one from the
-lowest-numbered bank on ``bf_err_valid`` and counts the others of the same
-cycle on ``bf_err_drops`` (6 bits), which ``jl_csr`` adds into the
-statistic at 0x18C.
+A read with bad parity is one error, raised once, in the cycle the word
+leaves the RAM. The answers of its group all test positive, also those
+answered from the held word later, but they raise nothing more. The error
+of the lowest-numbered bank is logged on ``bf_err_valid``, and the other
+errors of the same cycle are counted on ``bf_err_drops`` (6 bits), which
+``jl_csr`` adds into the statistic at 0x18C.
 
 For repair, each bank has one pending report (word address). A bad read
 fills it when it is empty, and a round-robin pick moves one pending report
 a cycle into the 4-entry queue to ``jl_upd``. A bad read that finds its
 bank's report taken by another word is not queued. The word is still bad,
 and every read of it answers positive and is reported again, so it is
-queued at a later read. The queue itself never drops. A word can be queued
+queued at a later read. A word that is never read again is never repaired,
+and no lookup uses it. The queue itself never drops. A word can be queued
 twice, and the engine then rewrites it twice from the same counters.
 
 Latency
 ~~~~~~~
 
-An unloaded lookup with one query takes 5 cycles, from ``idx_bf_valid`` to
-``bf_prb_valid``. A lookup with no query reaches ``bf_rob_valid`` in 2.
+An unloaded lookup takes 5 cycles from ``idx_bf_valid`` to
+``bf_prb_valid`` when no two of its queried words share a bank, and one
+more cycle for each further query in one bank, because a bank reads one
+word and answers one query a cycle. A lookup with no query reaches
+``bf_rob_valid`` in 2. Further passes add about six cycles each.
 
 .. list-table::
    :header-rows: 1
@@ -757,6 +847,12 @@ An unloaded lookup with one query takes 5 cycles, from ``idx_bf_valid`` to
    * - t+5
      - ``bf_prb_valid``
 
+At one lookup offered a cycle the delays above are not all drained between
+lookups, so a loaded lookup spends a few cycles more in the stage than an
+unloaded one. ``t_perf_lookup`` at reduced size (from ``make test``) gave a
+median lookup latency of 31 cycles, against a target of 24, and a 99.9th
+percentile of 36.
+
 Full queues
 ~~~~~~~~~~~
 
@@ -767,14 +863,16 @@ Full queues
      - when full
    * - input buffer (8)
      - never overflows: ``jl_req`` admits a lookup only with a credit
-   * - window (1)
+   * - window (1) and spill (1)
      - the next lookup waits in the buffer
-   * - bank queue (8)
+   * - bank queue (4)
      - the slot waits in the window
-   * - answers (2 a bank)
-     - the bank does not read until at most two answers remain
+   * - answers (1 a bank)
+     - the bank does not read until at most one answer remains
    * - reassembly (16)
-     - the window does not take a lookup
+     - the window does not take a lookup whose span does not fit
+   * - replay queue (2)
+     - the window does not take a lookup with more than sixteen lengths
    * - repair report (1 a bank, queue of 4)
      - the word is reported again at its next read
    * - error log (1 a cycle)
@@ -784,37 +882,67 @@ Cell budget
 ~~~~~~~~~~~
 
 The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
-12), RAM macros excluded. The shares are below.
+12). The budget below was set before the RTL, for eight slots and 8-entry
+banks with two answers a cycle, with the input buffer share raised after
+review. That design synthesized to 215,745 cells, and with eight slots
+``t_perf_lookup`` ran at 0.78 lookups a cycle. Sixteen slots fixed the rate
+and grew pack, buffer and issue; 4-entry banks answering one query a cycle
+paid for it. The measured column is the synthesis of jl_bf alone at full
+size (``tools/synth.tcl`` with ``SYNTH_TOP=jl_bf`` and the parts kept as
+units, the SDC without its ``current_design`` line). The top line counts the
+128 RAM macro instances of the 32 banks.
 
 .. list-table::
    :header-rows: 1
 
    * - part
      - budget (cells)
+     - measured (cells)
      - main cost
    * - pack
-     - 16,000
-     - 8 slots x 53 bits, 48-way select; length ranks
+     - 17,000
+     - 24,949
+     - 16 slots x 53 bits, 48-way select; length ranks
    * - input buffer
-     - 10,000
-     - 8 x 580 bits and the head select
+     - 12,000
+     - 29,905
+     - 8 x 1,021 bits and the head select
    * - issue
      - 28,000
-     - 64 ports x 8 slots x 55 bits, staging, window
+     - 39,352
+     - 64 ports x 17 sources x 55 bits, staging, window, spill
    * - banks (32)
      - 90,000
-     - 2,800 a bank: queue 8 x 55 bits, age order, word compare, held
-       word, two testers of six 64-way selects
+     - 58,901
+     - about 1,840 a bank: queue 4 x 55 bits, age order, word compare,
+       held word, one tester of six 64-way selects
    * - reassembly
-     - 28,000
-     - 64 answer ports decoded onto 16 x 8 slots, 16 x 160 bits of state,
-       release ranks
+     - 30,000
+     - 27,734
+     - 32 answer ports decoded onto 16 x 8 slots, 16 x 172 bits of state,
+       release ranks, the paired release
+   * - parity
+     - 10,000 (with top)
+     - 2,637
+     - parity log and reports
    * - top
-     - 6,000
-     - engine ports, parity log and reports, statistics
-   * - total
-     - 178,000
      -
+     - 5,447
+     - replay queue and pass register, engine ports, statistics, 128 RAM
+       macros
+   * - total
+     - 187,000
+     - 188,925
+     -
+
+The same synthesis with the hierarchy flattened (``SYNTH_UNITS`` empty)
+gives 179,651 cells. Its worst setup slack is -586 ps, on the path from
+the ``req_bf_replay`` and hash inputs through the rank count and slot
+select into the window and buffer registers, with the SDC's 500 ps input
+delay on every port. In ``jl_top`` these inputs come from registers in
+``jl_req`` and ``jl_idx``, but the pack path is still the stage's timing
+risk. The banks meet the clock (worst slack +46 ps, RAM output to the
+answer register).
 
 Update engine
 -------------
@@ -890,10 +1018,11 @@ it rewrites a filter word with bad parity. Until then every lookup under the
 Detection and the report queue
    ``jl_idx`` reports every uncorrectable read of an entry by a lookup, and
    by a walk or mask update, as (family, /16) into a valid/ready queue of
-   four (``idx_upd_bad_*``). At most one report enters per cycle, the
-   lookup's first, then lane 0, then lane 1. A report equal to one already
-   queued is not queued again, so a stream of lookups to one bad /16 takes
-   one place. A report that finds the queue full, or loses to another in the
+   four (``idx_upd_bad_*``, in ``jl_idx_bad``). At most one report enters
+   per cycle: of the lookup's, lane 0's and lane 1's, in that order, the
+   first that is not already queued. A report equal to one already queued
+   is not queued again, so a stream of lookups to one bad /16 takes one
+   place. A report that finds the queue full, or loses to another in the
    same cycle, is dropped. It is not lost for good: the entry stays
    uncorrectable, and the next lookup or walk that reads it reports it
    again. An entry that is never read again affects no answer. The error
@@ -901,17 +1030,33 @@ Detection and the report queue
    empties the queue, since every entry is rewritten.
 
 Choosing the next job
-   The engine starts a repair only from its idle state, never inside a
-   command, so no command's writes fall between a repair's reads and its
-   write. In the idle state it takes, in this order: initialisation, a
-   filter parity report, an index repair, a command. A command that is
-   waiting goes ahead of the next repair once a repair has run since the
-   last command was accepted (``upd_fix_yield_q``), so reports that keep
-   coming cannot hold commands off. A command that arrives during a repair
-   waits for it to finish, which ``s_cmd_tready`` shows. A repair is taken
-   from the retry slot when its wait has run out, otherwise from the head of
-   the queue. A queued report of the entry in the retry slot is popped and
-   discarded.
+   The engine has two kinds of background job, the rewrite of a filter word
+   reported with bad parity and the repair of an index entry. It starts one
+   only from its idle state, never inside a command, so no command's writes
+   fall between a job's reads and its write. ``jl_upd_fix`` makes the choice
+   in the idle state:
+
+   #. Initialisation, when requested, goes first.
+   #. A waiting command goes next if a background job has run since the
+      last command was accepted (``job_yield_q``).
+   #. Otherwise a background job runs if one is available. When both kinds
+      are, they take turns (``job_turn_fix_q``).
+   #. Otherwise the waiting command is accepted.
+
+   So while a command waits, at most one background job runs before it, and
+   neither kind of report can hold off the other or the commands, however
+   fast the reports come. A command that arrives during a job waits for it
+   to finish, which ``s_cmd_tready`` shows. A repair is taken from the retry
+   slot when its wait has run out, otherwise from the head of the queue. A
+   queued report of the entry in the retry slot is popped and discarded.
+
+   A parity report of the word that was rewritten last, arriving within
+   ``JL_FIX_RETRY_WAIT`` (1,024) cycles of the end of that rewrite, is also
+   popped and discarded. ``jl_bf`` keeps refilling its queue while a bad
+   word is read, so such a report was most likely made before the rewrite
+   landed. If the word really went bad again, for example with a stuck bit,
+   its queries stay positive, which costs probes but never an answer, and it
+   is rewritten at the next report after the window.
 
 Steps of a repair
    #. Check. Index op CHECK reads the entry. If it reads without an
@@ -933,9 +1078,11 @@ Steps of a repair
    #. Fence. As before a command's first on-chip write, the engine waits
       until every lookup accepted before the previous on-chip write has its
       result.
-   #. Write. Index op WRITE writes the entry whole with fresh check bits.
-      Its lane reads the entry first, like any walk, and writes whatever
-      the read gave.
+   #. Write. Index op WRITE writes the entry whole: the short part from
+      step 3 and the mask from step 2, with fresh check bits. Its lane
+      reads the entry first, like any walk, but the read data is ignored
+      (even when uncorrectable); the read only keeps the lane's RAM cycles
+      in the same pattern as a walk.
    #. Snapshot. The fence snapshot is retaken after the write, as after a
       parity rewrite, and ``upd_stat_rebuild`` pulses.
 
@@ -975,7 +1122,7 @@ Bound from detection to repair
    the lookup's error record leaves ``jl_idx`` to the cycle of the RAM
    write, the repair takes at most
 
-   ``T = 3 + T_check + T_mask(n) + 17 * T_len + T_write``
+   ``T = 3 + T_check + T_mask(n) + 17 * T_len + 1 + T_write``
 
    .. list-table::
       :header-rows: 1
@@ -983,6 +1130,9 @@ Bound from detection to repair
       * - term
         - bound (cycles)
         - what it covers
+      * - ``3``
+        - 
+        - report into the queue, job choice
       * - ``T_check``
         - ``8 + W``
         - op request, one lane read, decode, ``done``
@@ -990,32 +1140,48 @@ Bound from detection to repair
         - ``2n + ceil(n/4) * (M + 1) + 3``
         - ``n`` reads, one address every two cycles, four outstanding
       * - ``T_len``
-        - ``6 + 2 * (B + 4)``
-        - key hash (4), two bucket reads, compare and decision
+        - ``18 + 2B``
+        - key hash (4), two bucket reads (``6 + B`` each), compare and
+          decision
+      * - ``1``
+        - 
+        - fence, already clear
       * - ``T_write``
         - ``10 + 2W``
         - op request, lane read, decode, queued write
 
-   ``M`` is the counter memory latency, from ``arvalid`` to the matching
-   ``rvalid`` with ``rready`` high. ``W`` is the wait for a cycle of the
-   entry's index RAM that no lookup uses, 0 without lookups to that RAM and
-   at most ``JL_HOLD_WAIT + WRITE_SHARE + 2`` under full lookup traffic to
-   it. ``B`` is the wait for a hash-table bank, at most ``JL_HOLD_WAIT``
-   (16). Without lookups, an IPv6 entry with M = 10 takes at most
-   ``3 + 8 + 37 + 17 * 14 + 10 = 296`` cycles, and an IPv4 entry at most
-   ``3 + 8 + 18 + 238 + 10 = 277``. Each report queued ahead adds one
-   repair, and a fence still open after a recent write adds its wait, at
-   most the 1,024-cycle lookup bound.
+   ``M`` is the counter memory latency, from the cycle of the read address
+   handshake to the cycle of its data handshake. ``W`` is the wait for a
+   cycle of the entry's index RAM that no lookup uses, 0 without lookups to
+   that RAM and at most ``JL_HOLD_WAIT + WRITE_SHARE + 3`` under full lookup
+   traffic to it. ``B`` is the wait for a hash-table bank, at most
+   ``JL_HOLD_WAIT`` (16). Without lookups and with M = 10, an IPv4 entry is
+   rewritten within ``3 + 8 + 18 + 17 * 18 + 1 + 10 = 346`` cycles and an
+   IPv6 entry within 365. Each report queued ahead adds one repair, a
+   waiting command or parity rewrite adds its own time, and a fence still
+   open after a recent write adds its wait, at most the 1,024-cycle lookup
+   bound.
+
+   A simulation of the whole block with a counter memory of M = 102, whose
+   run is not part of the test suite, gave these times for entries without
+   any short route, so that the search went down to /0: 432 cycles for IPv4
+   (bound 437) and 534 for IPv6 (bound 549). The search took exactly 18
+   cycles per length and the IPv4 mask reads 108. The top-level repair test
+   is to check the bound in the test suite.
 
 Latency and timing as built
 ---------------------------
 
 An unloaded lookup with one probe takes 14 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
-lookup adds 3 cycles. A lookup with no positive length leaves ``jl_bf`` for
-``jl_rob`` at the point where it would otherwise reach ``jl_prb`` and takes
-10 cycles. The probe and release rows are checked cycle by cycle by the unit
-testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``).
+lookup adds 3 cycles. The probe and release rows are checked cycle by cycle
+by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``);
+the total is their sum with the front end and a filter stage of 5 cycles.
+With the filter stage of 7 cycles an unloaded one-probe lookup was measured
+at 16 cycles in a top-level run of ``t_smoke``. A lookup with no positive
+length spends one cycle in ``jl_rob`` after ``bf_rob_valid``, and was
+measured at 9 cycles in the same run. It leaves ``jl_bf`` before the point
+at which a lookup with positive lengths reaches ``jl_prb``.
 
 .. list-table::
    :header-rows: 1
@@ -1024,14 +1190,44 @@ testbenches ``dv/unit/prb`` and ``dv/unit/rob`` (``make test``).
      - cycles
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
-   * - filter ranks, window, bank queue, filter read and test,
-       reassembly
+   * - filter packing, window, bank queue, filter read and test,
+       reassembly (an empty bank queue is read on arrival, and a lookup
+       leaves in the cycle its last answer arrives)
      - 5
    * - probe: key, hash, bank grant, read with raw compare and syndromes
        (cycle 0 to 3 of "Timing of one probe")
      - 4
    * - decision into ``jl_rob`` and the output register
      - 1
+
+Each index RAM is 48 macros (16 rows of 2,048 words, 3 columns) for IPv6
+and 32 for IPv4, and its enable, write enable and address would reach every
+macro of the RAM. ``jl_idx`` therefore gives enable, write enable and
+address a cycle ahead, and the wrapper (``jl_ram_sp`` with ``IN_REG`` set)
+registers them with one copy per macro row. A row's copies load only when
+the request is for that row, so they differ from row to row, synthesis
+keeps them apart, and the pins of idle rows stay still. The walk lanes
+already planned their requests a cycle ahead, so for them only the op code
+and the decoded mask bit moved into registers. A lookup now reads its RAM
+in the cycle after ``jl_req``'s request, and to keep ``JL_IDX_RD_LAT`` at 3
+the read word is selected and corrected in the cycle it leaves the macros
+(218 ps clock to output), where it used to be registered first. The row of
+the read word is selected by AND-OR with one-hot row flags, which load far
+fewer gates each than a binary select. The write data still comes in the
+cycle of the write, from the lane's queue, and drives one macro per row and
+bit.
+
+Synthesis of ``jl_idx`` alone at full size, with the port inputs delayed by
+150 ps as a stand-in for the flops of the sending units, gives a worst
+slack on ideal clocks of -873 ps before this change (lookup select through
+one gate to 49 macro pins) and -101 ps after it (lane write data to 32
+macro pins, an unbuffered net). No enable, write enable or address pin is
+among the ten worst paths. The synthesis tool's own estimate with buffering
+meets the clock in both cases (by 10 ps before, 6 ps after). These runs were
+made with the project's synthesis script outside ``make synth``, because a
+full-size run of the whole block needed more memory than was available.
+The table below is from the last full run, made before the change, and a
+layout has not confirmed either.
 
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro
@@ -1046,7 +1242,8 @@ with buffering meets the clock. A layout has not confirmed this.
      - path
    * - ``jl_idx``
      - -1,365
-     - lookup select to the write enable of 48 macros
+     - lookup select to the write enable of 48 macros (before the
+       registered RAM requests above)
    * - ``jl_bf``
      - -159
      - engine write data to the 32 filter banks
@@ -1057,14 +1254,23 @@ with buffering meets the clock. A layout has not confirmed this.
      - +74
      -
    * - ``jl_prb``
-     - +149
-     -
+     - -76
+     - key-register take to the pick's accept and the ``inflight`` bits,
+       through nets of 90 to 126 loads (alone, with its ports at the
+       constraint file's delays; with buffering the estimate meets the clock
+       with 45 ps to spare)
    * - ``jl_rob``
      - +348
      -
    * - ``jl_req``
      - +365
      -
+
+The ``jl_prb`` row comes from a synthesis of ``jl_prb`` alone with the
+synthesis script (``tools/``), the same libraries and the constraint file
+without its ``current_design`` line, so its ports carry the file's 500 ps
+input and output delays. ``make synth`` has not been rerun with the new
+probe loop, and the other rows are from before it.
 
 Resets and errors
 -----------------

@@ -394,8 +394,9 @@ either order.
      - PROBE_POOL
      - RW
      - 512
-     - bits 10:0; probe-work credits. Values below 48 act as 48. Change it
-       only while LOOKUP_EN is 0 and no lookup is in flight
+     - bits 10:0; probe-work credits. A write of a value above 512 stores
+       512, and values below 48 act as 48. Change it only while LOOKUP_EN
+       is 0 and no lookup is in flight
    * - 0x02C
      - FCNT_BASE
      - RW
@@ -545,7 +546,11 @@ Error log
 ~~~~~~~~~
 
 The error log is a 16-record FIFO. A record that arrives when it is full is
-dropped, LOG_OVERFLOW counts it and ERR_STATUS bit LOG_OVERFLOW is set.
+dropped, LOG_OVERFLOW counts it and ERR_STATUS bit LOG_OVERFLOW is set. The
+index, the filter and the hash table each log at most one error a cycle.
+Their further errors of the same cycle are not logged and are counted at
+0x18C. A filter word whose error was not logged is still reported to the
+engine for repair.
 Reading LOG_WORD1 pops the oldest record. Each record is two words.
 
 .. list-table::
@@ -595,9 +600,10 @@ and their check bits are described under Hashing and table formats.
   /16, length ``17 + i``) is nonzero. It is written in one RAM write with
   fresh check bits, and statistics counter 0x190 counts it.
 * A repair runs between commands, never inside one. While it runs,
-  STATUS.ENGINE_BUSY is set and ``s_cmd_tready`` is low. When a command is
-  waiting, at most one repair runs before it (filter parity rewrites also go
-  ahead of commands, as before).
+  STATUS.ENGINE_BUSY is set and ``s_cmd_tready`` is low. Repairs and the
+  rewrites of filter words with bad parity are background jobs: while a
+  command is waiting, at most one background job runs before it is
+  accepted, and the two kinds take turns when both are pending.
 * A repair reads the length counts of its (family, /16): 2 beats for IPv4
   and 6 for IPv6, from ``LCNT_BASE + 256 * (family * 65536 + top16)``
   upward, single-beat reads as for commands, and it writes no counter. A
@@ -619,21 +625,21 @@ and their check bits are described under Hashing and table formats.
 Repair time
 ~~~~~~~~~~~
 
-With no command arriving, no other repair waiting, no error during the
-repair, and no command or repair write in the 1,024 cycles before, an entry
-is rewritten at most ``T`` cycles after the first error response for it
-leaves the block:
+With no command arriving, no other repair or parity rewrite waiting, no
+error during the repair, and no command or repair write in the 1,024 cycles
+before, an entry is rewritten at most ``T`` cycles after the first error
+response for it leaves the block:
 
-``T = 3 + (8 + W) + (2n + ceil(n/4) * (M + 1) + 3) + 17 * (6 + 2 * (B + 4)) + (10 + 2W)``
+``T = 3 + (8 + W) + (2n + ceil(n/4) * (M + 1) + 3) + 17 * (18 + 2B) + 1 + (10 + 2W)``
 
 ``n`` is 2 for IPv4 and 6 for IPv6. ``M`` is the counter memory latency in
-cycles from ``arvalid`` to the matching ``rvalid`` with ``rready`` high.
-``W`` is the wait for an index RAM cycle that no lookup uses, 0 without
-lookups of the entry's family and /16 parity and at most
-``18 + WRITE_SHARE`` under full lookup traffic to it. ``B`` is the wait for
-a hash-table bank, at most 16. Without lookups and with M = 10, an IPv6
-entry is rewritten within 296 cycles and an IPv4 entry within 277. A report
-queued ahead adds the time of its repair.
+cycles, from the cycle of a read address handshake to the cycle of its data
+handshake. ``W`` is the wait for an index RAM cycle that no lookup uses, 0
+without lookups of the entry's family and /16 parity and at most
+``19 + WRITE_SHARE`` under full lookup traffic to it. ``B`` is the wait for
+a hash-table bank, at most 16. Without lookups and with M = 10, an IPv4
+entry is rewritten within 346 cycles and an IPv6 entry within 365. A repair
+or parity rewrite that runs first adds its own time.
 
 Initialisation, enables and reset
 ---------------------------------
@@ -845,5 +851,5 @@ and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
 the response channel ready and no other traffic or engine activity. A
 lookup that probes the hash table once takes 14 cycles, and each further
 probe of the same lookup adds at most 4 (3 as designed). A lookup with no
-positive filter length, which never probes, takes 10 cycles. A probe that
+positive filter length, which never probes, takes at most 9 cycles. A probe that
 reads an entry with a nonzero syndrome adds one cycle.
