@@ -117,13 +117,19 @@ module jl_ram_tiles #(
       reg  [ ROW_AW-1:0] row_sel_q;
 
       // output row select follows the read by one cycle
-      always @(posedge clk) begin
-        if (en && !we) begin
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_sel_q <= {ROW_AW{1'b0}};
+        end else if (en && !we) begin
           row_sel_q <= row_sel;
         end
       end
 
-      assign rdata = row_rdata[row_sel_q*PAD_W+:WIDTH];
+      if (ROWS > 1) begin : g_row_mux
+        assign rdata = row_rdata[row_sel_q*PAD_W+:WIDTH];
+      end else begin : g_row_one
+        assign rdata = row_rdata[WIDTH-1:0];
+      end
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire row_ce = en && (row_sel == row);
