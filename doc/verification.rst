@@ -263,6 +263,32 @@ minutes for the units and 21 minutes at the top level on a shared, heavily
 loaded machine, and the whole target 29 minutes, well over the 10 minutes
 that CI allows.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic
+and 15 in the datapath, drawn at random from the unit files by
+``scripts/mutants.py draw``. They are deliberate test bugs. ``make
+mutants`` applies each fault to a copy of ``rtl/`` and runs the test named
+in its row, which must then fail. Every named testbench is first run on
+the unchanged RTL, because a kill by a test that fails anyway proves
+nothing. A build error or a run out of time is no kill. A fault that no
+test can see names a proof instead (``formal/<id>``), a miter of the unit
+and its mutated copy proved equivalent from reset by k-induction
+(``formal/mutants/README.rst``). At most two rows may be waived, each with
+its reason in the table.
+
+Before anything runs, ``scripts/mutants.py check`` compares each row's old
+text with its line, and fails on a row whose text has moved or gone, so a
+change elsewhere in a file cannot move a fault to another line unnoticed.
+``check --fix-lines`` moves a row to its text when the text is found
+exactly once elsewhere in the file. ``check --drop-gone`` drops the rows
+whose text is gone, and ``draw --control N --datapath N`` then draws the
+same number of new rows of each class, which need a test before the
+target can pass.
+
+RESULTS_PLACEHOLDER
+
 Not yet in place
 ----------------
 

@@ -476,15 +476,19 @@ def run(args):
     os.makedirs(args.out, exist_ok=True)
 
     # Every test must pass on the unchanged RTL, or a kill proves nothing.
-    baseline = {}
-    for name in sorted({row["test"] for row in rows if row["test"] not in (NO_TEST, WAIVED) and not row["test"].startswith(PROOF)}):
+    def base(name):
         test = find_test(name, args)
         if test is None:
-            continue
+            return name, None
         log_path = os.path.join(args.out, f"baseline_{name.replace('/', '_')}.log")
         code = execute(test[0], ".", log_path, args.timeout)
-        baseline[name] = code is not None and passed(code, log_path, test[2])
-        print(f"baseline {name}: {'PASS' if baseline[name] else 'FAIL'}  {log_path}", flush=True)
+        good = code is not None and passed(code, log_path, test[2])
+        print(f"baseline {name}: {'PASS' if good else 'FAIL'}  {log_path}", flush=True)
+        return name, good
+
+    names = sorted({row["test"] for row in rows if row["test"] not in (NO_TEST, WAIVED) and not row["test"].startswith(PROOF)})
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baseline = {name: good for name, good in pool.map(base, names) if good is not None}
 
     def task(row):
         try:
