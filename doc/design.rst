@@ -849,9 +849,9 @@ word and answers one query a cycle. A lookup with no query reaches
 
 At one lookup offered a cycle the delays above are not all drained between
 lookups, so a loaded lookup spends a few cycles more in the stage than an
-unloaded one. ``t_perf_lookup`` at reduced size (from ``make test``) gave a
-median lookup latency of 31 cycles, against a target of 24, and a 99.9th
-percentile of 36.
+unloaded one. With the probe loop of the next section, ``t_perf_lookup``
+gives a median lookup latency of 21 cycles and a 99.9th percentile of 25 at
+full size (``make perf``), against targets of 24 and 64.
 
 Full queues
 ~~~~~~~~~~~

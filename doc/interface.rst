@@ -849,8 +849,10 @@ of its acceptance when the response channel is ready.
 Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
 and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
 the response channel ready and no other traffic or engine activity. A
-lookup that probes the hash table once takes 14 cycles, and each further
-probe of the same lookup adds at most 4 (3 as designed). A lookup with no
+lookup that probes the hash table once takes 14 cycles when no two of its
+filter queries go to one filter bank, and one cycle more for each further
+query in one bank. Each further probe of the same lookup adds at most 4
+cycles (3 as designed). A lookup with no
 positive filter length, which never probes, takes at most 10 cycles (7
 when its index entry has no mask bit set). A probe that reads an entry with
 a nonzero syndrome adds one cycle.
