@@ -235,13 +235,26 @@ counts of the instances of one module are added up.
    * - a walk takes a held cycle
      - ``jl_cov_top``: ``idx_req_hold_req`` with ``req_idx_rd_valid`` low
    * - bank queue full, for each of the 32 banks
-     - ``jl_cov_bf``: all eight entries of a bank occupied
-   * - a group read answering two or more queries
-     - ``jl_cov_bf``: read group at the RAM output
+     - ``jl_cov_bf``: all four entries of a bank occupied
+   * - a word read for two or more queries
+     - ``jl_cov_bf``: two or more entries of a bank marked read
    * - answers arriving at a full reassembly window
-     - ``jl_cov_bf``: window not ready with any answer valid
+     - ``jl_cov_bf``: window not ready with any bank answer valid
+   * - a lookup held because the window is full
+     - ``jl_cov_bf``: buffer head valid with the window not ready
+   * - two lookups released in one cycle
+     - ``jl_cov_bf``: the pair release of ``jl_bf_reasm``
+   * - a follower taken
+     - ``jl_cov_bf``: a lookup marked as a follower taken by the window
+   * - a replay pass
+     - ``jl_cov_bf``: hashes of a further pass returned by ``jl_req``
+   * - a spill, and a further pass taken
+     - ``jl_cov_bf_issue`` on ``jl_bf_issue``: the last query of a lookup
+       moved to the spill register, a continuation taken
    * - both probe lanes granted in one cycle
      - ``jl_cov_prb`` on ``jl_prb_arb``
+   * - a retry loaded, a retry sent back through the pick, an ECC fall-back
+     - ``jl_cov_prb_lane`` on ``jl_prb_lane``, per lane
    * - relocation found at depth 1, 2 and 3
      - ``jl_cov_reloc`` on ``jl_upd_reloc``
    * - a saturated counter decremented

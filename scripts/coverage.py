@@ -8,6 +8,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -221,8 +222,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--runs", default=RUNS, help="list of runs")
-    parser.add_argument("--jobs", type=int, default=4, help="runs at once, and compile jobs per build")
+    parser.add_argument("--jobs", type=int, default=4, help="compile jobs per build")
     parser.add_argument("--build-parallel", type=int, default=2, help="builds at once")
+    parser.add_argument("--run-parallel", type=int, default=4, help="runs at once")
+    parser.add_argument("--max-processes", type=int, default=0,
+                        help="builds and runs at once (default: both limits added)")
     parser.add_argument("--timeout", type=float, required=True, help="seconds per run")
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--cxx-flags", default="")
@@ -242,18 +246,30 @@ def main():
         builds, runs = [], []
         errors.append("report only: builds and runs not checked")
 
-    # the top-level builds take longest, so they start first
+    # The top-level builds take longest, so they start first, and the runs of
+    # a build start as soon as it is done, beside the builds still going.
     order = sorted(builds, key=lambda b: not b.name.startswith("top"))
-    with ThreadPoolExecutor(max_workers=args.build_parallel) as pool:
-        list(pool.map(lambda b: make_build(b, args.out, args.jobs, args.verilator_flags,
-                                           args.cxx_flags), order))
+    slots = threading.BoundedSemaphore(args.max_processes or args.build_parallel + args.run_parallel)
+
+    def run_one(run):
+        with slots:
+            make_run(run, args.out, args.timeout)
+
+    with ThreadPoolExecutor(max_workers=args.run_parallel) as run_pool:
+        def build_then_run(build):
+            with slots:
+                make_build(build, args.out, args.jobs, args.verilator_flags, args.cxx_flags)
+            print(f"build {build.name}: {'ok' if build.ok else 'FAILED'} in {build.seconds:.0f} s",
+                  flush=True)
+            return [run_pool.submit(run_one, run) for run in runs if run.build is build]
+
+        with ThreadPoolExecutor(max_workers=args.build_parallel) as build_pool:
+            pending = [f for batch in build_pool.map(build_then_run, order) for f in batch]
+        for future in pending:
+            future.result()
     for build in builds:
-        print(f"build {build.name}: {'ok' if build.ok else 'FAILED'} in {build.seconds:.0f} s", flush=True)
         if not build.ok:
             errors.append(f"build {build.name} failed ({args.out}/{build.name}/build.log)")
-
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda r: make_run(r, args.out, args.timeout), runs))
     for run in runs:
         print(f"run {run.name}: {run.result} in {run.seconds:.0f} s")
         if run.result != "PASS":

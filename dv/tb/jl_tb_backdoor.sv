@@ -64,7 +64,13 @@ module jl_tb_backdoor;
   event access_go;
   semaphore access_lock = new(1);
 
-  always @(access_go) begin
+  // One access, run by the process below or, in Verilator, called directly.
+  // Verilator counts each event handshake as a pass of the scheduler, and a
+  // table cleared or built in zero time then runs past its convergence
+  // limit (DIDNOTCONVERGE), so there the task calls this function instead.
+  // The pragma keeps Verilator from expanding it at the call site.
+  function automatic void access_body();
+    /*verilator no_inline_task*/
     case (access_op)
       ACCESS_HT_READ:
       case (access_unit)
@@ -129,6 +135,10 @@ module jl_tb_backdoor;
         default: tb.u_dut.u_idx.u_ram_v6_1.g_model.mem[access_addr] = access_data[81:0];
       endcase
     endcase
+  endfunction
+
+  always @(access_go) begin
+    access_body();
     access_done = 1'b1;
   end
 
@@ -138,9 +148,13 @@ module jl_tb_backdoor;
     access_unit = unit;
     access_addr = addr;
     access_data = data;
+`ifdef VERILATOR
+    access_body();
+`else
     access_done = 1'b0;
     ->access_go;
     wait (access_done);
+`endif
     data = access_data;
     access_lock.put(1);
   endtask

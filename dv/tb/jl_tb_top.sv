@@ -775,6 +775,7 @@ module tb;
   `include "t_reset.svh"
   `include "t_regs.svh"
   `include "t_invariants.svh"
+  `include "t_bank_burst.svh"
   `include "perf_tests.svh"
 
   task automatic finish_test(input string name);
@@ -829,6 +830,7 @@ module tb;
       "t_random_init": t_random_init();
       "t_regs": t_regs();
       "t_invariants": t_invariants();
+      "t_bank_burst": t_bank_burst();
       default: run_extra_test(name, found);
     endcase
     if (!found) $fatal(1, "unknown test %s", name);
