@@ -112,7 +112,14 @@ which takes hours in simulation and is not part of CI. A test named in
    * - t_reset
      - reset in mid-traffic with a command, counter transactions and a
        register access in flight, and an access on every port in the first
-       cycle after reset
+       cycle after reset. Over five rounds, reset falls with each valid of
+       ``m_sts``, the AXI4-Lite channels and the ``m_axi`` channels high at
+       the edge before it (the status port and the register bus held in the
+       first round, the counter memory stalled or free in the others)
+   * - t_bank_burst
+     - for each filter bank in turn, back-to-back lookups whose /24 and /32
+       queries all go to that bank, so its queue fills and the reassembly
+       window fills behind it; every answer checked
    * - t_random_init
      - churn started from random register and RAM contents
    * - t_regs

@@ -65,12 +65,12 @@ module jl_tb_backdoor;
   semaphore access_lock = new(1);
 
   // One access, run by the process below or, in Verilator, called directly.
-  // Verilator counts each event handshake as a pass of the scheduler, and a
-  // table cleared or built in zero time then runs past its convergence
-  // limit (DIDNOTCONVERGE), so there the task calls this function instead.
-  // The pragma keeps Verilator from expanding it at the call site.
+  // Each event handshake costs Verilator a pass of its scheduler, and a
+  // table cleared or built in zero time then ran past the convergence limit
+  // (DIDNOTCONVERGE), so there the task calls this function instead. The
+  // task waits on the lock, so it stays one routine and the function has a
+  // single call site.
   function automatic void access_body();
-    /*verilator no_inline_task*/
     case (access_op)
       ACCESS_HT_READ:
       case (access_unit)

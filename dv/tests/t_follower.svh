@@ -116,7 +116,8 @@ task automatic follow_family(input bit family, input int commands, input int rat
     int done = 0;
     src_on = 1;
     while (done < commands) begin
-      follow_command(family, key, phase ? lengths : anchors, phase == 1, id);
+      if (phase) follow_command(family, key, lengths, 1, id);
+      else follow_command(family, key, anchors, 0, id);
       done++;
       // two commands outstanding at most, so they land one after another under the stream
       while (cmd_q.size() + sb.pending.size() >= 2) @(posedge clk);
