@@ -199,8 +199,8 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in
 Verilator, with assertions on and every bound checker in the build. The
-runs are listed in ``dv/coverage/runs.txt``: every unit testbench, and
-top-level tests at reduced table sizes (``JL_TB_HT_BUCKET_AW`` 5,
+runs are listed in ``dv/coverage/runs.txt``: every unit testbench but
+``unit/idx``, and top-level tests at reduced table sizes (``JL_TB_HT_BUCKET_AW`` 5,
 ``JL_TB_BF_WORD_AW`` 5). The sizes change only the depth of the RAMs and the
 width of their addresses, so the lines and branches are those of the full
 block. Each file list, and each set of ``+define+`` values at the top level,
@@ -216,7 +216,23 @@ each with its reason, and an entry that matches nothing is an error too.
 The report is ``build/coverage/report.txt``, with the source annotated with
 counts in ``build/coverage/annotated/``.
 
-Verilator compiles the model in pieces (``--output-split``) with low
+The index unit testbench is left out because it passes an empty queue
+literal (``{}``) as a task argument, which Verilator 5.052 does not
+support. ``jl_idx`` and ``jl_idx_lane`` are then measured by the top-level
+runs only.
+
+The testbench's RAM backdoor (``dv/tb/jl_tb_backdoor.sv``) serves every
+access in one process woken by an event. In Verilator each such handshake
+is another pass of the scheduler within the same time step, so a table
+cleared or built in zero time (``t_kick_bound``, ``t_eq4_bound``) ran past
+the convergence limit and stopped with ``DIDNOTCONVERGE``. In Verilator
+the access task therefore calls the access function directly, and the
+other simulator keeps the event.
+
+The builds run side by side (``COVERAGE_BUILDS``, ``COVERAGE_JOBS``
+compile jobs each), and the runs of a build start as soon as that build is
+done (``COVERAGE_RUNS``). ``COVERAGE_PROCESSES`` caps the builds and runs
+at once. Verilator compiles the model in pieces (``--output-split``) with low
 optimisation. The testbench's main process is a single coroutine of about
 20 MB of C++, which is compiled without optimisation by
 ``dv/coverage/verilated.mk``, since optimising it alone took longer than
@@ -272,25 +288,27 @@ counts of the instances of one module are added up.
 Results
 ~~~~~~~
 
-The last ``make coverage`` run, with ``t_walk_rate``, ``t_insert_fail`` and
-``t_eq4_bound`` run on the same build and merged after it, measured 1,376 of 1,382 lines
-(99.6%) and 795 of 804 branches (98.9%). The target still fails. Besides
-``t_kick_bound`` and ``t_eq4_bound`` (below), these cover points were never
-hit: a full queue in any of the 32 banks, answers at a full reassembly
-window, and reset with a port busy for every port except ``s_lkp``,
-``m_rsp``, ``s_cmd`` and the AXI4-Lite read data. The builds took 1 to 9
-minutes for the units and 21 minutes at the top level on a shared, heavily
-loaded machine, and the whole target 29 minutes, well over the 10 minutes
-that CI allows.
+The last ``make coverage`` run, with at most three builds and runs at once
+(``COVERAGE_PROCESSES=3``), measured 1,475 of 1,491 lines (98.9%) and 918
+of 930 branches (98.7%), and every run passed, ``t_kick_bound`` and
+``t_eq4_bound`` included. The target still fails on cover points. No bank
+queue was ever full, in any of the 32 banks, and ``c_drop`` of the index
+checker was not hit, since only the left-out index unit testbench drops a
+report. Every other point was hit, among them reset with each of the 14
+valids busy, answers at a full reassembly window (1,710 cycles) and the new
+filter and probe points. ``t_bank_burst`` gives each bank two queries per
+lookup, yet the bank keeps up, so the burst does not fill its queue of
+four. Whether a full queue can be reached from the ports is open, and the
+points stay in the table until that is shown either way.
+
+The whole target took 21.5 minutes on 8 cores with a load average of 10
+to 21 from other work. The top-level build took 15 minutes of that and is
+the critical path, and the top-level runs took 24 to 370 seconds each
+(``t_reset`` the longest). The CI budget is 10 minutes.
 
 Not yet in place
 ----------------
 
-``t_kick_bound`` and ``t_eq4_bound`` stop in Verilator early with a region
-that does not converge (``DIDNOTCONVERGE``), so the coverage target fails
-until that is understood. The top-level model is slow in Verilator, about 500 to 1,000
-cycles a second, because the filter expander's candidate loop runs every
-cycle as a rolled loop over wide vectors. At the small table sizes a
-top-level test takes 40,000 to 130,000 cycles, but the full test list is
-still too slow for CI and is not part of ``make coverage``. Formal proofs
+The full test list is too slow in Verilator for CI and is not part of
+``make coverage``. Formal proofs
 are in ``formal/`` and cover a subset of units (formal/README.rst).

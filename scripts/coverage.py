@@ -193,7 +193,8 @@ def summarize(merged, exclusions):
     for fields, count in read_points(merged):
         path, kind = fields.get("f", ""), fields.get("t", "")
         if kind == "user":
-            module = fields.get("page", "").split("/")[-1]
+            # variants of one module (name__B5 and so on) are added up
+            module = fields.get("page", "").split("/")[-1].split("__")[0]
             local = fields.get("h", "").split(".")[-1]
             local = local.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
             name = f"{module} {local}"
