@@ -293,13 +293,16 @@ The last ``make coverage`` run, with at most three builds and runs at once
 of 930 branches (98.7%), and every run passed, ``t_kick_bound`` and
 ``t_eq4_bound`` included. The target still fails on cover points. No bank
 queue was ever full, in any of the 32 banks, and ``c_drop`` of the index
-checker was not hit, since only the left-out index unit testbench drops a
-report. Every other point was hit, among them reset with each of the 14
-valids busy, answers at a full reassembly window (1,710 cycles) and the new
-filter and probe points. ``t_bank_burst`` gives each bank two queries per
-lookup, yet the bank keeps up, so the burst does not fill its queue of
-four. Whether a full queue can be reached from the ports is open, and the
-points stay in the table until that is shown either way.
+checker was not hit, with the index unit testbench left out. Every other
+point was hit, among them reset with each of the 14 valids busy, answers at
+a full reassembly window (1,710 cycles) and the new filter and probe
+points. ``t_bank_burst`` gives each bank two queries per lookup and did not
+fill a queue of four. That run used one /16 with several lookups per /24,
+whose /24 queries share a read. The test now takes one address per /24
+over six /16s, which was run only in the normal simulator, where a
+temporary probe on the queues still saw no full queue. Whether a full queue
+can be reached from the ports is open, and the points stay in the table
+until that is shown either way.
 
 The whole target took 21.5 minutes on 8 cores with a load average of 10
 to 21 from other work. The top-level build took 15 minutes of that and is
