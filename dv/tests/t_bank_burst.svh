@@ -1,0 +1,58 @@
+// back-to-back lookups whose filter queries all meet in one bank
+
+// Addresses whose /24 and /32 keys both hash to the bank, so that every
+// lookup brings two queries to it. One address is taken per /24, because
+// queries for one word share a read.
+task automatic bank_burst_addresses(input bit [15:0] tops[$], input int per_bank, output bit [63:0] found[32][$]);
+  foreach (tops[t])
+    for (int mid = 0; mid < 256; mid++) begin
+      bit [63:0] net = {tops[t], mid[7:0], 40'd0};
+      int bank = jl_tb_fmt_pkg::bf_bank(jl_tb_fmt_pkg::route_hash(0, 24, net));
+      if (found[bank].size() >= per_bank) continue;
+      for (int low = 0; low < 256; low++) begin
+        bit [63:0] key = net | {24'd0, low[7:0], 32'd0};
+        if (jl_tb_fmt_pkg::bf_bank(jl_tb_fmt_pkg::route_hash(0, 32, key)) == bank) begin
+          found[bank].push_back(key);
+          break;
+        end
+      end
+    end
+endtask
+
+task automatic t_bank_burst();
+  bit [15:0] tops[$] = '{16'h0A01, 16'h0A02, 16'h0A03, 16'h0A04, 16'h0A05, 16'h0A06};
+  bit [63:0] found[32][$];
+  int per_bank = 16;
+  int status;
+  void'($value$plusargs("PER_BANK=%d", per_bank));
+
+  init_table(1);
+
+  // one route at each of /24 and /32 in every /16, so both lengths are queried
+  foreach (tops[t]) begin
+    send_cmd(OP_INSERT, 0, 24, {tops[t], 16'h0100, 32'd0}, 20'h00024, status);
+    expect_status(status, ST_OK, "insert /24");
+    send_cmd(OP_INSERT, 0, 32, {tops[t], 16'h0305, 32'd0}, 20'h00032, status);
+    expect_status(status, ST_OK, "insert /32");
+  end
+
+  bank_burst_addresses(tops, per_bank, found);
+  for (int bank = 0; bank < 32; bank++)
+    if (found[bank].size() < per_bank)
+      tb_fail($sformatf("only %0d addresses for filter bank %0d", found[bank].size(), bank));
+
+  // Each bank in turn gets its whole list in consecutive cycles, and the
+  // scoreboard checks every answer.
+  rsp_stall_percent = 0;
+  for (int bank = 0; bank < 32; bank++) begin
+    foreach (found[bank][i]) begin
+      lookup_req_t req;
+      req.family = 0;
+      req.address = key_address(0, found[bank][i]);
+      req.id = directed_next++;
+      directed_q.push_back(req);
+    end
+    drain();
+    directed_rsp.delete();
+  end
+endtask
