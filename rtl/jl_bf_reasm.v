@@ -97,6 +97,7 @@ module jl_bf_reasm #(
   reg     [      DEPTH*NSLOT-1:0] ra_spos_q;
   reg     [           CX_W-1:0] ra_ctx_q      [0:DEPTH-1];
   reg     [       JL_NLONG-1:0] ra_mask_q     [0:DEPTH-1];
+  reg     [JL_NLONG*RANK_W-1:0] ra_rank_q     [0:DEPTH-1];
   reg     [       JL_NLONG-1:0] ra_last_pos_q;
 
   reg     [      DEPTH*NSLOT-1:0] ra_hit;
@@ -128,8 +129,9 @@ module jl_bf_reasm #(
   wire                          ra_to_prb;
   wire    [           CX_W-1:0] ra_alloc_ctx;
   wire    [JL_NLONG*RANK_W-1:0] ra_above;
+  wire    [JL_NLONG*RANK_W-1:0] ra_head_rank;
   wire    [                2:0] ra_span;
-  // the count is not needed at release
+  // the count comes with the allocation
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [                5:0] ra_total;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -171,6 +173,7 @@ module jl_bf_reasm #(
   assign ra_head_pend = ra_pend_q[ra_head*NSLOT+:NSLOT];
   assign ra_head_ctx = ra_ctx_q[ra_head];
   assign ra_head_mask = ra_mask_q[ra_head];
+  assign ra_head_rank = ra_rank_q[ra_head];
   assign ra_span = ra_head_ctx[CX_SPAN+:3];
   assign ra_release = !ra_empty && ((ra_head_pend & ~ra_head_hit) == {NSLOT{1'b0}}) &&
       ra_group_done;
@@ -253,22 +256,29 @@ module jl_bf_reasm #(
     ra_spos_now = ra_spos_q[ra_head*NSLOT+:NSLOT] | ra_head_set;
   end
 
-  // positive lengths of the head: the slot answer of each length's rank
+  // Each length's rank is counted at allocation and kept with the entry,
+  // because counting it from the head's mask at release was the longest
+  // path of the stage.
   jl_bf_rank u_rank (
-      .queried(ra_head_mask),
+      .queried(alloc_queried),
       .rank   (ra_above),
       .total  (ra_total)
   );
 
+  // positive lengths of the head: the slot answer of each length's rank
   always @* begin
     for (i = 0; i < JL_NLONG; i = i + 1) begin
-      ra_rank = ra_above[i*RANK_W+:RANK_W];
+      ra_rank = ra_head_rank[i*RANK_W+:RANK_W];
       ra_rank_pos[i] = ra_head_mask[i] && ra_group_spos[ra_rank];
     end
   end
 
   assign ra_head_pos = ra_head_ctx[CX_FOLLOW] ? ra_last_pos_q : ra_rank_pos;
-  assign ra_to_prb = (ra_head_pos != {JL_NLONG{1'b0}});
+
+  // Only slots of a queried length are ever answered, so any positive slot
+  // of the group sends the lookup to the probe unit, with no rank needed.
+  assign ra_to_prb = ra_head_ctx[CX_FOLLOW] ? (ra_last_pos_q != {JL_NLONG{1'b0}}) :
+      (ra_group_spos != 64'd0);
 
   // the lookup after the head: one entry, not a follower, answered, no positive slot
   wire [RA_AW-1:0] ra_next;
@@ -316,6 +326,7 @@ module jl_bf_reasm #(
     if (alloc_valid) begin
       ra_ctx_q[ra_tail]  <= ra_alloc_ctx;
       ra_mask_q[ra_tail] <= alloc_queried;
+      ra_rank_q[ra_tail] <= ra_above;
     end
   end
 
