@@ -92,6 +92,12 @@ module jl_csr_log (
   reg     [LOG_SRC_CNT_W-1:0] log_drop_cnt;
   reg     [       LOG_AW-1:0] log_wr_pos        [  0:LOG_SRC-1];
 
+  // overflow count
+  wire    [  LOG_SRC_CNT_W:0] log_ovf_low;
+  wire    [LOG_OVF_W-LOG_SRC_CNT_W-1:0] log_ovf_high;
+  wire    [LOG_OVF_W-LOG_SRC_CNT_W-1:0] log_ovf_high_step;
+  wire                        log_ovf_high_full;
+
   // input register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,6 +165,14 @@ module jl_csr_log (
     end
   end
 
+  // The overflow count saturates. The drops go into the low bits, and the
+  // upper bits take the carry or saturate, both prepared from the register
+  // alone, which keeps a full-width compare off the drop count.
+  assign log_ovf_low = {1'b0, log_overflow_q[LOG_SRC_CNT_W-1:0]} + {1'b0, log_drop_cnt};
+  assign log_ovf_high = log_overflow_q[LOG_OVF_W-1:LOG_SRC_CNT_W];
+  assign log_ovf_high_step = log_ovf_high + 1'b1;
+  assign log_ovf_high_full = &log_ovf_high;
+
   // pointers, count and overflow
   // log_free_q is kept beside the count, always LOG_DEPTH minus it, so the
   // space check need not subtract
@@ -178,8 +192,10 @@ module jl_csr_log (
           {{LOG_AW{1'b0}}, log_pop_do};
       if (log_overflow_clear) begin
         log_overflow_q <= {{(LOG_OVF_W - LOG_SRC_CNT_W) {1'b0}}, log_drop_cnt};
-      end else if (log_overflow_q <= {LOG_OVF_W{1'b1}} - {{(LOG_OVF_W - LOG_SRC_CNT_W) {1'b0}}, log_drop_cnt}) begin
-        log_overflow_q <= log_overflow_q + {{(LOG_OVF_W - LOG_SRC_CNT_W) {1'b0}}, log_drop_cnt};
+      end else if (!log_ovf_low[LOG_SRC_CNT_W]) begin
+        log_overflow_q <= {log_ovf_high, log_ovf_low[LOG_SRC_CNT_W-1:0]};
+      end else if (!log_ovf_high_full) begin
+        log_overflow_q <= {log_ovf_high_step, log_ovf_low[LOG_SRC_CNT_W-1:0]};
       end else begin
         log_overflow_q <= {LOG_OVF_W{1'b1}};
       end
