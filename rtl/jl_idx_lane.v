@@ -63,6 +63,7 @@ module jl_idx_lane #(
   reg [PTR_W-1:0] lane_queue_head_q;
   reg [PTR_W-1:0] lane_queue_tail_q;
   reg [CNT_W-1:0] lane_queue_count_q;
+  reg [WORD_W-1:0] lane_wdata_q;
 
   // walk position
   reg [AW-1:0] lane_rd_addr_q;
@@ -75,7 +76,7 @@ module jl_idx_lane #(
   wire lane_want_read = (lane_rd_left_q != 16'd0) && (lane_inflight_q != INFLIGHT_MAX);
   wire lane_want = lane_want_write || lane_want_read;
 
-  assign ram_wdata = lane_queue_word_q[lane_queue_head_q];
+  assign ram_wdata = lane_wdata_q;
   wire lane_write = ram_free && lane_want_write;
   wire lane_read = ram_free && !lane_want_write && lane_want_read;
 
@@ -284,6 +285,15 @@ module jl_idx_lane #(
   wire lane_want_read_d = (lane_rd_left_d != 16'd0) && (lane_inflight_d != INFLIGHT_MAX);
   wire [AW-1:0] lane_head_addr_d = (lane_push && (lane_queue_tail_q == lane_queue_head_d)) ?
       lane_addr_p3 : lane_queue_addr_q[lane_queue_head_d];
+
+  // The head word is copied into a register a cycle ahead, like the address,
+  // so the write data reaches the RAM with no pointer decode in its path.
+  wire [WORD_W-1:0] lane_head_word_d = (lane_push && (lane_queue_tail_q == lane_queue_head_d)) ?
+      lane_word : lane_queue_word_q[lane_queue_head_d];
+
+  always @(posedge clk) begin
+    lane_wdata_q <= lane_head_word_d;
+  end
 
   assign ram_want_d = lane_want_write_d || lane_want_read_d;
   assign ram_we_d   = lane_want_write_d;
