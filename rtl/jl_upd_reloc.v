@@ -425,18 +425,20 @@ module jl_upd_reloc #(
   // One table read port, an index past the table reads zero. The index is
   // registered by every transition into REL_LOAD (head), REL_STEP_LOAD (step
   // node) and REL_STEP (parent), so no state decode sits ahead of the read.
+  // The read is an indexed select rather than a compare per node, which
+  // gives a shallower tree from the index register back to itself.
+  wire reloc_read_in_table = (reloc_read_node_q < NODE_FULL);
+
   always @(*) begin
     reloc_read_loc    = {LOC_W{1'b0}};
     reloc_read_parent = {NODE_W{1'b0}};
     reloc_read_way    = {JL_HT_WAY_W{1'b0}};
     reloc_read_depth  = {DEPTH_W{1'b0}};
-    for (index = 0; index < NODE_MAX; index = index + 1) begin
-      if (reloc_read_node_q == index[NODE_W-1:0]) begin
-        reloc_read_loc    = reloc_node_loc_q[index];
-        reloc_read_parent = reloc_node_parent_q[index];
-        reloc_read_way    = reloc_node_way_q[index];
-        reloc_read_depth  = reloc_node_depth_q[index];
-      end
+    if (reloc_read_in_table) begin
+      reloc_read_loc    = reloc_node_loc_q[reloc_read_node_q];
+      reloc_read_parent = reloc_node_parent_q[reloc_read_node_q];
+      reloc_read_way    = reloc_node_way_q[reloc_read_node_q];
+      reloc_read_depth  = reloc_node_depth_q[reloc_read_node_q];
     end
   end
 
