@@ -98,22 +98,30 @@ module jl_bf_reasm #(
   reg     [           CX_W-1:0] ra_ctx_q      [0:DEPTH-1];
   reg     [       JL_NLONG-1:0] ra_mask_q     [0:DEPTH-1];
   reg     [JL_NLONG*RANK_W-1:0] ra_rank_q     [0:DEPTH-1];
+  reg                           ra_rank_wr_q;
+  reg                           ra_rank_wr2_q;
+  reg     [          RA_AW-1:0] ra_rank_at_q;
+  reg     [          RA_AW-1:0] ra_rank_at2_q;
+  reg     [       JL_NLONG-1:0] ra_rank_mask_q;
   reg     [       JL_NLONG-1:0] ra_last_pos_q;
 
   reg     [      DEPTH*NSLOT-1:0] ra_hit;
   reg     [      DEPTH*NSLOT-1:0] ra_set;
   reg     [      DEPTH*NSLOT-1:0] ra_pend_next;
   reg     [      DEPTH*NSLOT-1:0] ra_spos_next;
-  reg     [            NSLOT-1:0] ra_head_hit;
-  reg     [            NSLOT-1:0] ra_head_set;
   reg                           ra_match;
-  reg                           ra_head_match;
-  reg     [            NSLOT-1:0] ra_spos_now;
+  reg     [          DEPTH-1:0] ra_done;
+  reg     [          DEPTH-1:0] ra_any_pos;
+  reg     [          DEPTH-1:0] ra_single_ok;
+  reg     [          DEPTH-1:0] ra_lk_done;
+  reg     [          DEPTH-1:0] ra_lk_pos;
+  reg     [          DEPTH-1:0] ra_lk_pair_ok;
+  reg     [       JL_NLONG-1:0] ra_lk_spos    [0:DEPTH-1];
+  reg     [                2:0] ra_entry_span;
+  reg     [          RA_AW-1:0] ra_later;
   reg     [       JL_NLONG-1:0] ra_rank_pos;
   reg     [         RANK_W-1:0] ra_rank;
-  reg     [             63:0] ra_group_spos;
-  reg                           ra_group_done;
-  reg     [          RA_AW-1:0] ra_entry;
+  wire    [             63:0] ra_group_spos;
   reg     [          RA_AW-1:0] ra_at;
   reg     [                5:0] ra_left;
   reg     [            RA_AW:0] ra_free;
@@ -121,20 +129,22 @@ module jl_bf_reasm #(
   wire    [          RA_AW-1:0] ra_head;
   wire    [          RA_AW-1:0] ra_tail;
   wire                          ra_empty;
-  wire    [            NSLOT-1:0] ra_head_pend;
   wire    [           CX_W-1:0] ra_head_ctx;
   wire    [       JL_NLONG-1:0] ra_head_mask;
   wire                          ra_release;
   wire    [       JL_NLONG-1:0] ra_head_pos;
   wire                          ra_to_prb;
   wire    [           CX_W-1:0] ra_alloc_ctx;
-  wire    [JL_NLONG*RANK_W-1:0] ra_above;
+  reg     [JL_NLONG*RANK_W-1:0] ra_above;
+  reg     [    NGROUP*GC_W-1:0] ra_rk_group;
+  reg     [  JL_NLONG*GC_W-1:0] ra_rk_local;
+  reg     [    NGROUP*GC_W-1:0] ra_rk_group_q;
+  reg     [  JL_NLONG*GC_W-1:0] ra_rk_local_q;
+  reg     [  NGROUP*RANK_W-1:0] ra_rk_above;
+  reg     [         RANK_W-1:0] ra_rk_sum;
+  reg     [           GC_W-1:0] ra_rk_acc;
   wire    [JL_NLONG*RANK_W-1:0] ra_head_rank;
   wire    [                2:0] ra_span;
-  // the count comes with the allocation
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [                5:0] ra_total;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // release credit pipeline
   reg                           ra_rel_valid_q;
@@ -170,13 +180,11 @@ module jl_bf_reasm #(
   assign alloc_id = ra_tail;
   assign pending = ra_pend_q;
 
-  assign ra_head_pend = ra_pend_q[ra_head*NSLOT+:NSLOT];
   assign ra_head_ctx = ra_ctx_q[ra_head];
   assign ra_head_mask = ra_mask_q[ra_head];
   assign ra_head_rank = ra_rank_q[ra_head];
   assign ra_span = ra_head_ctx[CX_SPAN+:3];
-  assign ra_release = !ra_empty && ((ra_head_pend & ~ra_head_hit) == {NSLOT{1'b0}}) &&
-      ra_group_done;
+  assign ra_release = !ra_empty && ra_lk_done[ra_head];
 
   assign ra_alloc_ctx = {
     alloc_total,
@@ -223,47 +231,111 @@ module jl_bf_reasm #(
     end
   end
 
-  // the head lookup's further entries: none pending, and their positive slots
+  // Every entry is judged as if it were the head, from its own span and the
+  // entries that follow it, so the release decision of the real head is a
+  // single select by the head pointer. The pointer sum and its decode used
+  // to sit between the head register and the release.
+  // state of each entry after this cycle's answers
   always @* begin
-    ra_group_done = 1'b1;
-    ra_group_spos = 64'd0;
-    for (k = 1; k < MAX_SPAN; k = k + 1) begin
-      ra_entry = ra_head + k[RA_AW-1:0];
-      if (k < ra_span) begin
-        if ((ra_pend_q[ra_entry*NSLOT+:NSLOT] & ~ra_hit[ra_entry*NSLOT+:NSLOT]) !=
-            {NSLOT{1'b0}}) begin
-          ra_group_done = 1'b0;
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      ra_done[e] = ((ra_pend_q[e*NSLOT+:NSLOT] & ~ra_hit[e*NSLOT+:NSLOT]) == {NSLOT{1'b0}});
+      ra_any_pos[e] = ((ra_spos_q[e*NSLOT+:NSLOT] | ra_set[e*NSLOT+:NSLOT]) != {NSLOT{1'b0}});
+      ra_single_ok[e] = (ra_ctx_q[e][CX_SPAN+:3] == 3'd1) && !ra_ctx_q[e][CX_FOLLOW] &&
+          ra_done[e] && !ra_any_pos[e];
+    end
+  end
+
+  // each entry as the head of a lookup
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      ra_entry_span = ra_ctx_q[e][CX_SPAN+:3];
+      ra_lk_done[e] = 1'b1;
+      ra_lk_pos[e] = 1'b0;
+      ra_lk_pair_ok[e] = 1'b0;
+      ra_lk_spos[e] = {JL_NLONG{1'b0}};
+      for (k = 0; k < MAX_SPAN; k = k + 1) begin
+        ra_later = e[RA_AW-1:0] + k[RA_AW-1:0];
+        if (k < ra_entry_span) begin
+          ra_lk_done[e] = ra_lk_done[e] && ra_done[ra_later];
+          ra_lk_pos[e] = ra_lk_pos[e] || ra_any_pos[ra_later];
+          ra_lk_spos[e][k*NSLOT+:NSLOT] = ra_spos_q[ra_later*NSLOT+:NSLOT] |
+              ra_set[ra_later*NSLOT+:NSLOT];
         end
-        ra_group_spos[k*NSLOT+:NSLOT] = ra_spos_q[ra_entry*NSLOT+:NSLOT] |
-            ra_set[ra_entry*NSLOT+:NSLOT];
+      end
+      for (k = 1; k <= MAX_SPAN; k = k + 1) begin
+        ra_later = e[RA_AW-1:0] + k[RA_AW-1:0];
+        if (k[2:0] == ra_entry_span) begin
+          ra_lk_pair_ok[e] = ra_single_ok[ra_later];
+        end
       end
     end
-    ra_group_spos[0+:NSLOT] = ra_spos_now;
   end
 
-  // answers for the oldest entry, compared against the head directly to
-  // keep the full decode off the release path
+  assign ra_group_spos = {{(64 - JL_NLONG) {1'b0}}, ra_lk_spos[ra_head]};
+
+  // Each length's rank is counted over the two cycles after allocation and
+  // kept with the entry, because counting it from the head's mask at release
+  // was the longest path of the stage. The ranks are written by the end of
+  // cycle t+2 for an allocation in cycle t, and the first answers of the
+  // lookup reach reassembly in cycle t+4, so a lookup with a positive slot
+  // always finds them. Lookups released earlier have no answered slot, and
+  // their positive lengths do not depend on the ranks.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ra_rank_wr_q  <= 1'b0;
+      ra_rank_wr2_q <= 1'b0;
+    end else begin
+      ra_rank_wr_q  <= alloc_valid;
+      ra_rank_wr2_q <= ra_rank_wr_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    ra_rank_at_q   <= ra_tail;
+    ra_rank_at2_q  <= ra_rank_at_q;
+    ra_rank_mask_q <= alloc_queried;
+    if (ra_rank_wr2_q) begin
+      ra_rank_q[ra_rank_at2_q] <= ra_above;
+    end
+  end
+
+  // counts within each group of eight, registered
   always @* begin
-    ra_head_hit = {NSLOT{1'b0}};
-    ra_head_set = {NSLOT{1'b0}};
-    for (a = 0; a < NANS; a = a + 1) begin
-      for (k = 0; k < NSLOT; k = k + 1) begin
-        ra_head_match = ans_valid[a] && (ans_tag[a*TAG_W+:TAG_W] == {ra_head, k[SLOT_W-1:0]});
-        ra_head_hit[k] = ra_head_hit[k] || ra_head_match;
-        ra_head_set[k] = ra_head_set[k] || (ra_head_match && ans_pos[a]);
+    for (g = 0; g < NGROUP; g = g + 1) begin
+      ra_rk_acc = {GC_W{1'b0}};
+      for (k = 0; k < GROUP; k = k + 1) begin
+        ra_rk_acc = ra_rk_acc + {{(GC_W - 1) {1'b0}}, ra_rank_mask_q[g*GROUP+k]};
       end
+      ra_rk_group[g*GC_W+:GC_W] = ra_rk_acc;
     end
-    ra_spos_now = ra_spos_q[ra_head*NSLOT+:NSLOT] | ra_head_set;
+    for (i = 0; i < JL_NLONG; i = i + 1) begin
+      ra_rk_acc = {GC_W{1'b0}};
+      for (k = i + 1; k < (i / GROUP + 1) * GROUP; k = k + 1) begin
+        ra_rk_acc = ra_rk_acc + {{(GC_W - 1) {1'b0}}, ra_rank_mask_q[k]};
+      end
+      ra_rk_local[i*GC_W+:GC_W] = ra_rk_acc;
+    end
   end
 
-  // Each length's rank is counted at allocation and kept with the entry,
-  // because counting it from the head's mask at release was the longest
-  // path of the stage.
-  jl_bf_rank u_rank (
-      .queried(alloc_queried),
-      .rank   (ra_above),
-      .total  (ra_total)
-  );
+  always @(posedge clk) begin
+    ra_rk_group_q <= ra_rk_group;
+    ra_rk_local_q <= ra_rk_local;
+  end
+
+  // counts of the groups above, and the ranks
+  always @* begin
+    for (g = 0; g < NGROUP; g = g + 1) begin
+      ra_rk_sum = {RANK_W{1'b0}};
+      for (k = g + 1; k < NGROUP; k = k + 1) begin
+        ra_rk_sum = ra_rk_sum + {{(RANK_W - GC_W) {1'b0}}, ra_rk_group_q[k*GC_W+:GC_W]};
+      end
+      ra_rk_above[g*RANK_W+:RANK_W] = ra_rk_sum;
+    end
+    for (i = 0; i < JL_NLONG; i = i + 1) begin
+      ra_above[i*RANK_W+:RANK_W] = ra_rk_above[(i/GROUP)*RANK_W+:RANK_W] +
+          {{(RANK_W - GC_W) {1'b0}}, ra_rk_local_q[i*GC_W+:GC_W]};
+    end
+  end
 
   // positive lengths of the head: the slot answer of each length's rank
   always @* begin
@@ -278,27 +350,23 @@ module jl_bf_reasm #(
   // Only slots of a queried length are ever answered, so any positive slot
   // of the group sends the lookup to the probe unit, with no rank needed.
   assign ra_to_prb = ra_head_ctx[CX_FOLLOW] ? (ra_last_pos_q != {JL_NLONG{1'b0}}) :
-      (ra_group_spos != 64'd0);
+      ra_lk_pos[ra_head];
 
   // the lookup after the head: one entry, not a follower, answered, no positive slot
   wire [RA_AW-1:0] ra_next;
   wire [ CX_W-1:0] ra_next_ctx;
   wire             ra_next_ok;
   wire             ra_pair;
-  wire [      2:0] ra_step;
 
   assign ra_next = ra_head + ra_span_w[RA_AW-1:0];
   assign ra_next_ctx = ra_ctx_q[ra_next];
-  assign ra_next_ok = (occupancy > ra_span_w[RA_AW:0]) &&
-      (ra_next_ctx[CX_SPAN+:3] == 3'd1) && !ra_next_ctx[CX_FOLLOW] &&
-      ((ra_pend_q[ra_next*NSLOT+:NSLOT] & ~ra_hit[ra_next*NSLOT+:NSLOT]) == {NSLOT{1'b0}}) &&
-      ((ra_spos_q[ra_next*NSLOT+:NSLOT] | ra_set[ra_next*NSLOT+:NSLOT]) == {NSLOT{1'b0}});
+  assign ra_next_ok = (occupancy > ra_span_w[RA_AW:0]) && ra_lk_pair_ok[ra_head];
   assign ra_pair = ra_release && ra_to_prb && ra_next_ok;
-  assign ra_step = ra_span + {2'b00, ra_pair};
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RA_AW+3:0] ra_step_w = {{(RA_AW + 1) {1'b0}}, ra_step};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // both sums are ready before the pairing decision
+  wire [RA_AW:0] ra_head_after = ra_head_q + ra_span_w[RA_AW:0];
+  wire [RA_AW:0] ra_head_after_pair = ra_head_q + ra_span_w[RA_AW:0] + 1'b1;
+
   assign pair = ra_pair;
 
   // ring
@@ -316,7 +384,7 @@ module jl_bf_reasm #(
         ra_tail_q <= ra_tail_q + ra_alloc_span_w[RA_AW:0];
       end
       if (ra_release) begin
-        ra_head_q     <= ra_head_q + ra_step_w[RA_AW:0];
+        ra_head_q     <= ra_pair ? ra_head_after_pair : ra_head_after;
         ra_last_pos_q <= ra_pair ? {JL_NLONG{1'b0}} : ra_head_pos;
       end
     end
@@ -326,7 +394,6 @@ module jl_bf_reasm #(
     if (alloc_valid) begin
       ra_ctx_q[ra_tail]  <= ra_alloc_ctx;
       ra_mask_q[ra_tail] <= alloc_queried;
-      ra_rank_q[ra_tail] <= ra_above;
     end
   end
 

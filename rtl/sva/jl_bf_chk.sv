@@ -41,6 +41,7 @@ module jl_bf_chk #(
     input wire                        bf_ra_release,
     input wire [           RA_AW-1:0] bf_ra_head,
     input wire [                 2:0] bf_ra_span,
+    input wire                        bf_ra_rank_late,
     input wire [                63:0] bf_stg_valid,
     input wire [  (64*(RA_AW+3))-1:0] bf_stg_tag,
     input wire [              (32*4)-1:0] bf_space,
@@ -178,6 +179,11 @@ module jl_bf_chk #(
   a_release_pending :
   assert property (@(posedge clk) disable iff (!rst_n) bf_ra_release |-> !group_pending)
   else $error("lookup released with a slot pending");
+
+  // the ranks of a lookup are written two cycles after its allocation
+  a_release_ranks :
+  assert property (@(posedge clk) disable iff (!rst_n) !bf_ra_rank_late)
+  else $error("lookup released to the probe unit before its ranks were written");
 
   a_span :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -445,6 +451,9 @@ bind jl_bf jl_bf_chk #(
     .bf_ra_release     (u_reasm.ra_release),
     .bf_ra_head        (u_reasm.ra_head),
     .bf_ra_span        (u_reasm.ra_span),
+    .bf_ra_rank_late   (u_reasm.ra_release && u_reasm.ra_to_prb && !u_reasm.ra_head_ctx[99] &&
+                        ((u_reasm.ra_rank_wr_q && (u_reasm.ra_rank_at_q == u_reasm.ra_head)) ||
+                         (u_reasm.ra_rank_wr2_q && (u_reasm.ra_rank_at2_q == u_reasm.ra_head)))),
     .bf_stg_valid      (bf_stg_valid),
     .bf_stg_tag        (bf_stg_tag),
     .bf_space          (bf_space),
