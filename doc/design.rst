@@ -785,9 +785,24 @@ allocation. The 32 answer ports set and clear these bits through a decode
 of their 7-bit tag (entry, slot). The head lookup is released when none of
 its entries has a pending slot, counting this cycle's answers, so a lookup
 leaves in the cycle its last answer arrives. The positive bit of each
-queried length is the slot bit at its rank (recomputed from the mask), or
-for a follower the positive set of the lookup released before. The release
-registers drive ``bf_prb_*`` or ``bf_rob_*``.
+queried length is the slot bit at its rank, or for a follower the positive
+set of the lookup released before. The release registers drive
+``bf_prb_*`` or ``bf_rob_*``.
+
+The head select is kept short. The ranks are counted from the mask over
+the two cycles after allocation and kept with the entry (48 ranks of 6 bits
+an entry), where they used to be counted from the head's mask at release.
+A lookup allocated in cycle t has its ranks written by the end of t+2 and
+receives its first answer in t+4, and the checker asserts that no lookup
+goes to ``jl_prb`` before its ranks are written. Every entry is also judged
+as if it were the head: whether its lookup is complete, whether it has a
+positive slot, and whether the lookup after it can be paired, from its own
+span and the entries that follow it. The release, the choice of port and
+the pairing are then single-bit selects by the head pointer, and both
+possible next head pointers are summed before the pairing is known.
+Whether the head goes to ``jl_prb`` does not wait for the ranks, because
+only slots of a queried length are ever answered, so any positive slot of
+the lookup's entries is enough.
 
 Release runs at one lookup a cycle, the arrival rate, so a delay of one
 lookup (two words in one bank, a spilled slot) would otherwise stay in the
@@ -1213,9 +1228,10 @@ in the cycle after ``jl_req``'s request, and to keep ``JL_IDX_RD_LAT`` at 3
 the read word is selected and corrected in the cycle it leaves the macros
 (218 ps clock to output), where it used to be registered first. The row of
 the read word is selected by AND-OR with one-hot row flags, which load far
-fewer gates each than a binary select. The write data still comes in the
-cycle of the write, from the lane's queue, and drives one macro per row and
-bit.
+fewer gates each than a binary select. The write data comes in the cycle of
+the write and drives one macro per row and bit. Each lane copies its queue
+head word into a register a cycle ahead, as it does the address, so the
+data leaves a flop with no queue select in front of the macro pins.
 
 Synthesis of ``jl_idx`` alone at full size, with the port inputs delayed by
 150 ps as a stand-in for the flops of the sending units, gives a worst
