@@ -1,0 +1,35 @@
+[tasks]
+handshake
+home
+cover
+
+[options]
+handshake: mode prove
+home: mode prove
+cover: mode cover
+cover: depth 40
+
+[engines]
+handshake: abc pdr
+home: abc pdr
+cover: smtbmc yices
+
+[script]
+handshake: read_slang -I. -D HANDSHAKE_ONLY jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_formal
+home: read_slang -I. jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_formal
+cover: read_slang -I. jl_h3.v jl_upd_reloc.v jl_upd_reloc_formal.sv --top jl_upd_reloc_formal
+prep -top jl_upd_reloc_formal
+memory_map
+opt -fast
+handshake: techmap
+home: techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../rtl/include/jl_defs.vh
+../rtl/include/jl_seed_default.vh
+../rtl/jl_h3.v
+../rtl/jl_upd_reloc.v
+jl_upd_reloc_formal.sv
