@@ -1243,6 +1243,40 @@ full-size run of the whole block needed more memory than was available.
 The table below is from the last full run, made before the change, and a
 layout has not confirmed either.
 
+Synthesis of ``jl_bf`` alone at full size, with the port inputs and
+outputs delayed by 150 ps in place of the constraint file's 500 ps, gives
+these worst slacks on ideal clocks at the reassembly's own register paths.
+The runs used the synthesis script (``tools/``) with the hierarchy
+flattened, and read the paths from register to register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - before (ps)
+     - after (ps)
+   * - ``rob_nh_q`` (paired release result)
+     - -289
+     - +13
+   * - ``ra_head_q`` (head pointer)
+     - -369
+     - +46
+   * - ``ra_last_pos_q`` (follower positives)
+     - -206
+     - +39
+   * - ``rob_valid_q``
+     - -170
+     - +207
+   * - ``ra_rank_q`` (second rank stage)
+     -
+     - -16
+
+The block as a whole gains 4,114 registers and about 10,000 cells (181,461
+to 191,506), most of them the kept ranks. Its worst path in both runs is
+the write data of the filter RAM initialization into the bank macros
+(-1,151 ps before, -1,164 ps after), an unbuffered fanout net that the
+layout has to buffer.
+
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro
 pins that synthesis leaves unbuffered, and the synthesis tool's estimate
