@@ -1272,10 +1272,10 @@ flattened, and read the paths from register to register.
      - -16
 
 The block as a whole gains 4,114 registers and about 10,000 cells (181,461
-to 191,506), most of them the kept ranks. Its worst path in both runs is
-the write data of the filter RAM initialization into the bank macros
-(-1,151 ps before, -1,164 ps after), an unbuffered fanout net that the
-layout has to buffer.
+to 191,506), most of them the kept ranks. Its worst path in both runs runs
+from the filter initialization state into the write data pins of the bank
+macros (-1,151 ps before, -1,164 ps after), which this change does not
+touch.
 
 The full-size synthesis (``make synth``) gives these worst slacks on ideal
 clocks at the slow corner. The negative ones are fanout nets to RAM macro
