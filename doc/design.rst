@@ -1277,8 +1277,9 @@ from the filter initialization state into the write data pins of the bank
 macros (-1,151 ps before, -1,164 ps after), which this change does not
 touch.
 
-With the lane's write word registered a cycle ahead, the same synthesis of
-``jl_idx`` alone shows no macro write data pin among its 30 worst register
+With the lane's write word registered a cycle ahead, synthesis of
+``jl_idx`` alone at full size, with its ports delayed by 150 ps, shows no
+macro write data pin among its 30 worst register
 paths, and the lane's word register meets the clock by 125 ps. Its worst
 path (-184 ps) runs from a lane's op code register into the row write
 enable and address registers of the IPv6 RAM.
