@@ -333,15 +333,19 @@ whose text is gone, and ``draw --control N --datapath N`` then draws the
 same number of new rows of each class, which need a test before the
 target can pass.
 
-The last run took 9 minutes 16 seconds at ``JOBS=3`` on a shared 8-core machine and
-passed.
-Nineteen rows were killed by their unit testbenches, two of them (M013 and
+The last full run took 9 minutes 16 seconds at ``JOBS=3`` on a shared
+8-core machine and passed. Nineteen rows were killed by their unit testbenches, two of them (M013 and
 M037) by the testbench's cycle watchdog. Nine were proved equivalent, and
 two are waived (M001 and M027), which are argued in the table and in
 ``formal/mutants/README.rst`` but not proved. The M032 proof took
 391 seconds and sets the length of the run, because it starts first and
-every other row is done before it ends. No row had moved, so no row was
-redrawn.
+every other row is done before it ends.
+
+After that run a timing change moved the lines of M019, M032 and M039,
+which ``check --fix-lines`` followed, and removed the line of M037. M040
+was drawn in its place and is killed by the filter testbench. M019, M039
+and M040 were run again on the changed RTL, but the whole target, and the
+M032 proof in particular, was not.
 
 Not yet in place
 ----------------
