@@ -309,6 +309,44 @@ to 21 from other work. The top-level build took 15 minutes of that and is
 the critical path, and the top-level runs took 24 to 370 seconds each
 (``t_reset`` the longest). The CI budget is 10 minutes.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic
+and 15 in the datapath, drawn at random from the unit files by
+``scripts/mutants.py draw``. They are deliberate test bugs. ``make
+mutants`` applies each fault to a copy of ``rtl/`` and runs the test named
+in its row, which must then fail. Every named testbench is first run on
+the unchanged RTL, because a kill by a test that fails anyway proves
+nothing. A build error or a run out of time is no kill. A fault that no
+test can see names a proof instead (``formal/<id>``), a miter of the unit
+and its mutated copy proved equivalent from reset by k-induction
+(``formal/mutants/README.rst``). At most two rows may be waived, each with
+its reason in the table.
+
+Before anything runs, ``scripts/mutants.py check`` compares each row's old
+text with its line, and fails on a row whose text has moved or gone, so a
+change elsewhere in a file cannot move a fault to another line unnoticed.
+``check --fix-lines`` moves a row to its text when the text is found
+exactly once elsewhere in the file. ``check --drop-gone`` drops the rows
+whose text is gone, and ``draw --control N --datapath N`` then draws the
+same number of new rows of each class, which need a test before the
+target can pass.
+
+The last full run took 9 minutes 16 seconds at ``JOBS=3`` on a shared
+8-core machine and passed. Nineteen rows were killed by their unit testbenches, two of them (M013 and
+M037) by the testbench's cycle watchdog. Nine were proved equivalent, and
+two are waived (M001 and M027), which are argued in the table and in
+``formal/mutants/README.rst`` but not proved. The M032 proof took
+391 seconds and sets the length of the run, because it starts first and
+every other row is done before it ends.
+
+After that run a timing change moved the lines of M019, M032 and M039,
+which ``check --fix-lines`` followed, and removed the line of M037. M040
+was drawn in its place and is killed by the filter testbench. M019, M039
+and M040 were run again on the changed RTL, but the whole target, and the
+M032 proof in particular, was not.
+
 Not yet in place
 ----------------
 
