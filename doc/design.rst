@@ -1284,48 +1284,52 @@ paths, and the lane's word register meets the clock by 125 ps. Its worst
 path (-184 ps) runs from a lane's op code register into the row write
 enable and address registers of the IPv6 RAM.
 
-The full-size synthesis (``make synth``) gives these worst slacks on ideal
-clocks at the slow corner. The negative ones are fanout nets to RAM macro
-pins that synthesis leaves unbuffered, and the synthesis tool's estimate
-with buffering meets the clock. A layout has not confirmed this.
+The full-size synthesis (``make synth``) of the whole block gives 502,506
+cells (92,464 registers) and an area of 3.61 mm2 with the RAM macros. The
+synthesis tool's estimate of the layout (wires, clock tree and buffers)
+meets the 1,667 ps clock with 36 ps to spare. Its strict report, on ideal
+clocks with wires by fanout and no buffering, gives these worst slacks per
+unit at the slow corner.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - cells
      - worst slack (ps)
      - path
+   * - ``jl_req``
+     - 23,368
+     - +97
+     -
    * - ``jl_idx``
-     - -1,365
-     - lookup select to the write enable of 48 macros (before the
-       registered RAM requests above)
+     - 14,304
+     - +9
+     -
    * - ``jl_bf``
-     - -159
-     - engine write data to the 32 filter banks
-   * - ``jl_csr``
-     - +21
+     - 193,890
+     - -183
+     - the replay flag of ``jl_req`` to the store enables of the filter
+       input buffer, an unbuffered fanout net
+   * - ``jl_prb``
+     - 147,221
+     - +16
+     -
+   * - ``jl_rob``
+     - 27,533
+     - +128
      -
    * - ``jl_upd``
-     - +74
+     - 61,257
+     - +32
      -
-   * - ``jl_prb``
-     - -76
-     - key-register take to the pick's accept and the ``inflight`` bits,
-       through nets of 90 to 126 loads (alone, with its ports at the
-       constraint file's delays; with buffering the estimate meets the clock
-       with 45 ps to spare)
-   * - ``jl_rob``
-     - +348
-     -
-   * - ``jl_req``
-     - +365
-     -
+   * - ``jl_csr``
+     - 34,928
+     - -172
+     - free count of the error log to its saturating overflow count
 
-The ``jl_prb`` row comes from a synthesis of ``jl_prb`` alone with the
-synthesis script (``tools/``), the same libraries and the constraint file
-without its ``current_design`` line, so its ports carry the file's 500 ps
-input and output delays. ``make synth`` has not been rerun with the new
-probe loop, and the other rows are from before it.
+The cell counts exclude the RAM macros. Neither negative path has been
+confirmed or repaired in a layout.
 
 Resets and errors
 -----------------
