@@ -98,7 +98,7 @@ point of `rtl/sva/jl_cov_*.sv`. Exclusions with their reasons are in
 ## Measured results
 
 Figures at full size come from `make perf` (the list
-`dv/tests/testlist_perf_full.txt`), at a table load of 98.2% (514,986 of
+`dv/tests/testlist_perf_full.txt`), at a table load of 98.2% (515,075 of
 524,288 generated routes placed) with the length histogram of
 `dv/tests/cases/route_lengths.txt`. Lookups are offered every cycle and
 the response channel is always ready.
@@ -108,9 +108,9 @@ the response channel is always ready.
 | lookups per cycle, no updates | 0.99 or more | 0.9962 | perf (t_perf_lookup) |
 | lookups per cycle, command queue never empty | 0.93 or more | 0.9922 (engine busy in every cycle, no held cycle needed, see the known issues) | perf (t_perf_update) |
 | lookups per cycle while a /0 walk runs (65,536 rewrites, 1.23 million cycles), all lookups on one index RAM | 0.93 or more | 0.9474 | perf (t_walk_rate) |
-| hash probes per matching lookup | 1.02 or less | 0.9326 (1.0053 for lookups matched above /16) | perf (t_perf_lookup) |
-| equation (3) prediction | | 1.0007 with f = 0.000459 from equation (6), 1.0055 with the measured f = 0.00339 | perf (t_perf_lookup) |
-| mean candidate lengths above the match | | 1.624 | perf (t_perf_lookup) |
+| hash probes per matching lookup | 1.02 or less | 0.9264 (1.0052 for lookups matched above /16) | perf (t_perf_lookup) |
+| equation (3) prediction | | 1.0008 with f = 0.000459 from equation (6), 1.0053 with the measured f = 0.00322 | perf (t_perf_lookup) |
+| mean candidate lengths above the match | | 1.641 | perf (t_perf_lookup) |
 | median latency | 24 cycles or less | 21 cycles | perf (t_perf_lookup) |
 | 99.9th percentile latency | 64 cycles or less | 25 cycles | perf (t_perf_lookup) |
 | unloaded latency, one probe | 14 cycles or less | 14, and 17 and 20 with two and three probes; 10 without a probe | test (t_latency) |
