@@ -78,9 +78,8 @@ two-choice cuckoo hash table.
 
 The test command is `make test`. It runs every unit testbench and every
 top-level test of `dv/tests/testlist.txt` and `dv/tests/testlist_perf.txt`
-and ends with a line `N passed, N failed`. `.ci/run` runs `make lint`, `make elab`, `make test`,
-`make formal` and `make mutants`.
-The other targets are `make perf` (the performance targets at full size,
+and ends with a line `N passed, N failed`. `.ci/run` runs `make lint`,
+`make elab`, `make test`, `make formal` and `make mutants`. The other targets are `make perf` (the performance targets at full size,
 about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
 every unit at reduced table sizes, then `make pnr-report`; one unit with
 `make pnr-unit UNIT=jl_rob`), `make gate-test` and `make gate-reset`
@@ -113,11 +112,11 @@ the response channel is always ready.
 | mean candidate lengths above the match | | 1.641 | perf (t_perf_lookup) |
 | median latency | 24 cycles or less | 21 cycles | perf (t_perf_lookup) |
 | 99.9th percentile latency | 64 cycles or less | 25 cycles | perf (t_perf_lookup) |
-| unloaded latency, one probe | 14 cycles or less | 14, and 17 and 20 with two and three probes; 10 without a probe | test (t_latency) |
-| identical lookups, several long lengths under one /16 | 0.99 or more | 1.000 | test (t_follower) |
+| unloaded latency, one probe | 14 cycles (design) | 14, and 17 and 20 with two and three probes; 10 without a probe | test (t_latency) |
+| identical lookups, several long lengths under one /16 | 1.0 (design) | 1.000 | test (t_follower) |
 | worst lookup positive at every length, 128 at once | 1,024 cycles or less | 709 (IPv6), 529 (IPv4) | perf (t_eq4_bound) |
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
-| load at the first failed insert | 90% or more | 94.19% of 524,288 entries (93.19% of 32,768) | perf (t_insert_fail) |
+| load at the first failed insert | 90% or more | 94.19% of 524,288 entries | perf (t_insert_fail) |
 
 Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 502,506
 cells (92,464 registers), area 3.61 mm2 including the RAM macros, of which
