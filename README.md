@@ -116,7 +116,7 @@ the response channel is always ready.
 | identical lookups, several long lengths under one /16 | 1.0 (design) | 1.000 | test (t_follower) |
 | worst lookup positive at every length, 128 at once | 1,024 cycles or less | 709 (IPv6), 529 (IPv4) | perf (t_eq4_bound) |
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
-| load at the first failed insert | 90% or more | 94.19% of 524,288 entries | perf (t_insert_fail) |
+| load at the first failed insert | 90% or more | 94.52% of 524,288 entries | perf (t_insert_fail) |
 
 Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 502,506
 cells (92,464 registers), area 3.61 mm2 including the RAM macros, of which
