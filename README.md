@@ -114,7 +114,7 @@ the response channel is always ready.
 | 99.9th percentile latency | 64 cycles or less | 25 cycles | perf (t_perf_lookup) |
 | unloaded latency, one probe | 14 cycles (design) | 14, and 17 and 20 with two and three probes; 10 without a probe | test (t_latency) |
 | identical lookups, several long lengths under one /16 | 1.0 (design) | 1.000 | test (t_follower) |
-| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 709 (IPv6), 529 (IPv4) | perf (t_eq4_bound) |
+| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 695 (IPv6), 482 (IPv4) | perf (t_eq4_bound) |
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries | perf (t_insert_fail) |
 
