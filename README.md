@@ -191,6 +191,9 @@ the filter and probe rework and have not been run since.
 - A full filter bank queue has not been reached by any test, so the path
   that holds a query in the window for a full bank is not exercised.
 - `jl_upd.v` is 1,184 lines and has not been split.
+- The elaboration check warns that the relocation engine's node-table read
+  can pass the end of its 170 entries. The read is guarded by an index
+  test in the RTL, so the value is never used, but the warning remains.
 - `jl_req` has no unit testbench. It is tested at the top level and by its
   formal proof.
 
