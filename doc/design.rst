@@ -529,9 +529,12 @@ jl_upd to jl_idx
    entries of family ``_family`` from ``_top16`` (count ``2^(16-L)``, first
    entry aligned) with a conditional read-modify-write on the corrected
    entry: SHORT_INS writes (valid, ``_len``, ``_nh``) where the short match
-   is invalid or shorter than ``_len``; SHORT_DEL writes (``_cover_valid``,
+   is invalid or not longer than ``_len``; SHORT_DEL writes (``_cover_valid``,
    ``_cover_len``, ``_cover_nh``) where it is valid with length ``_len``;
-   SHORT_MOD writes ``_nh`` where it is valid with length ``_len``. MASK_SET
+   SHORT_MOD writes ``_nh`` where it is valid with length ``_len``. A short
+   match of length ``_len`` under the inserted prefix can only be the same
+   route, left in the index by a clear entry of its hash-table entry, so
+   SHORT_INS overwrites it and the reinsert's next hop takes effect. MASK_SET
    and MASK_CLR set or clear mask bit ``_mask_idx`` of entry ``_top16``.
    Mask bits are never changed by a walk. An entry that reads with an
    uncorrectable error is left as it is, logged and reported for repair.

@@ -285,7 +285,11 @@ Clear entry
    uncorrectable error, it is made empty and the status is OK. Otherwise
    NOT_FOUND. The route that the entry held, if any, is lost without its
    filter counters or length count being reduced. Software reinserts it.
-   The surplus counts only cause extra filter positives.
+   The surplus counts only cause extra filter positives. A route of 16 bits
+   or less also lives in the index entries it covers, so lookups keep
+   answering it with its old next hop until it is reinserted, and the
+   reinsert replaces that next hop. To remove such a route instead, software
+   inserts it and then deletes it.
 
 Counter memory errors
    A command first reads the counter beats it will change. A read error

@@ -183,7 +183,7 @@ module jl_idx_lane #(
     lane_new    = lane_old_p3;
     case (lane_op_code)
       JL_IOP_SHORT_INS: begin
-        lane_change = !lane_old_valid || (lane_old_len < op_len);
+        lane_change = !lane_old_valid || (lane_old_len <= op_len);
         lane_new[JL_IE_VALID_BIT] = 1'b1;
         lane_new[JL_IE_LEN_LSB+:JL_SLEN_W] = op_len;
         lane_new[JL_IE_NH_LSB+:JL_NH_W] = op_nh;

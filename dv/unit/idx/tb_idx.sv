@@ -195,7 +195,7 @@ module tb;
     int mask_bits = fam ? 48 : 16;
     case (code)
       OP_INS:
-      if (!valid || slen < len) begin
+      if (!valid || slen <= len) begin
         n[0] = 1'b1;
         n[5:1] = len;
         n[25:6] = nh;
