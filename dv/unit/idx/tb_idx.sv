@@ -402,6 +402,12 @@ module tb;
     reports.delete();
   endtask
 
+  // A named empty queue is passed, since not every simulator takes {} as an argument.
+  task automatic expect_no_reports(string what);
+    logic [16:0] none[$];
+    expect_reports(what, none);
+  endtask
+
   // engine port
   int op_cycles;
   logic op_bad_seen;
@@ -680,7 +686,7 @@ module tb;
     mem_write(0, 16'h2800, w ^ 82'h10);
     direct_lookup(0, 16'h2800, 0);
     mem_write(0, 16'h2800, w);
-    expect_reports("corrected lookup", {});
+    expect_no_reports("corrected lookup");
 
     // repeated lookups of one bad entry take one place
     bad_ready = 1'b0;
@@ -719,7 +725,7 @@ module tb;
     if (op_bad_seen !== 1'b0) fail("CHECK of a corrected entry flagged");
     mem_write(0, 16'h3002, w);
     if (err_log.size() != 0) fail("CHECK logged a record");
-    expect_reports("CHECK", {});
+    expect_no_reports("CHECK");
 
     // WRITE replaces a bad entry whole, quietly
     wmask = {$urandom, $urandom};
@@ -728,10 +734,10 @@ module tb;
     if (model[0][ents[0]] !== {32'd0, wmask[15:0], 20'habcde, 5'd9, 1'b1})
       fail("WRITE model entry");
     if (err_log.size() != 0) fail("WRITE logged a record");
-    expect_reports("WRITE", {});
+    expect_no_reports("WRITE");
     direct_lookup(0, ents[0], 0);
     if (err_log.size() != 0) fail("record after WRITE");
-    expect_reports("lookup after WRITE", {});
+    expect_no_reports("lookup after WRITE");
 
     // IPv6, with the whole mask, under lookups of that RAM
     w = mem_read(1, e6);
@@ -752,7 +758,7 @@ module tb;
     if (model[1][e6] !== {wmask, 26'd0}) fail("WRITE without a short part");
     direct_lookup(1, e6, 0);
     if (err_log.size() != 0) fail("record after the IPv6 WRITE");
-    expect_reports("IPv6 WRITE", {});
+    expect_no_reports("IPv6 WRITE");
 
     // INIT empties the queue
     bad_ready = 1'b0;
@@ -762,7 +768,7 @@ module tb;
     run_op(OP_INIT, 0, 0, 0);
     if (bad_valid !== 1'b0) fail("report survived INIT");
     bad_ready = 1'b1;
-    expect_reports("INIT", {});
+    expect_no_reports("INIT");
     check_range(0, 0, ENTRIES);
     err_log.delete();
   endtask
