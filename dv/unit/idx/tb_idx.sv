@@ -773,6 +773,46 @@ module tb;
     err_log.delete();
   endtask
 
+  // bad entries met by both lanes in one cycle
+  task automatic same_cycle_tests;
+    int pair[2] = '{16'h5a02, 16'h5a03};
+    logic [81:0] w;
+    drain();
+    err_log.delete();
+    reports.delete();
+    drop_count = 0;
+    foreach (pair[i]) begin
+      w = mem_read(0, pair[i]);
+      w[4] = ~w[4];
+      w[30] = ~w[30];
+      mem_write(0, pair[i], w);
+      poisoned[key(0, pair[i])] = 1;
+    end
+
+    // lane 0 wins the record and the queue, lane 1 loses both
+    run_op(OP_INS, 0, pair[0], 2, 15, 20'h2468a);
+    if (drop_count != 1) fail($sformatf("%0d drops for one pair of bad entries", drop_count));
+    if (err_log.size() != 1 || err_log[0].drop !== 1'b1)
+      fail($sformatf("%0d records for one pair of bad entries, want one with drop", err_log.size()));
+    expect_record("uncorrectable pair", pair[0], rec_word0(8'd0, 0, 2, 1), 0);
+    expect_reports("pair walk", '{{1'b0, 16'(pair[0])}});
+    check_range(0, pair[0], 2);
+
+    // the entry that lost is logged and reported at its next read
+    direct_lookup(0, pair[1], 1);
+    if (err_log.size() != 1) fail($sformatf("%0d records for the lookup after a drop", err_log.size()));
+    expect_record("lookup after a drop", pair[1], rec_word0(8'd0, 0, 2, 0), 0);
+    expect_reports("lookup after a drop", '{{1'b0, 16'(pair[1])}});
+
+    foreach (pair[i]) begin
+      mem_write(0, pair[i], ram_word(0, model[0][pair[i]]));
+      poisoned.delete(key(0, pair[i]));
+    end
+    direct_lookup(0, pair[1], 0);
+    if (err_log.size() != 0) fail("record after the pair was rewritten");
+    expect_no_reports("pair rewritten");
+  endtask
+
   int walk_cycles_idle;
 
   initial begin
@@ -853,6 +893,7 @@ module tb;
 
     error_tests();
     report_tests();
+    same_cycle_tests();
 
     // final contents
     drain();
