@@ -19,12 +19,23 @@ task automatic bank_burst_addresses(input bit [15:0] tops[$], input int per_bank
     end
 endtask
 
+// a /32 in an otherwise empty /16 whose filter word lies in the bank
+function automatic bit [63:0] bank_burst_route(int bank);
+  for (int low = 0; low < 65536; low++) begin
+    bit [63:0] key = {16'h0A07, low[15:0], 32'd0};
+    if (jl_tb_fmt_pkg::bf_bank(jl_tb_fmt_pkg::route_hash(0, 32, key)) == bank) return key;
+  end
+  return '0;
+endfunction
+
 task automatic t_bank_burst();
   bit [15:0] tops[$] = '{16'h0A01, 16'h0A02, 16'h0A03, 16'h0A04, 16'h0A05, 16'h0A06};
   bit [63:0] found[32][$];
   int per_bank = 16;
+  int rounds = 4;
   int status;
   void'($value$plusargs("PER_BANK=%d", per_bank));
+  void'($value$plusargs("ROUNDS=%d", rounds));
 
   init_table(1);
 
@@ -41,10 +52,23 @@ task automatic t_bank_burst();
     if (found[bank].size() < per_bank)
       tb_fail($sformatf("only %0d addresses for filter bank %0d", found[bank].size(), bank));
 
-  // Each bank in turn gets its whole list in consecutive cycles, and the
-  // scoreboard checks every answer.
+  // Each bank in turn gets its list several times over in consecutive
+  // cycles, and the scoreboard checks every answer. An insert whose filter
+  // word lies in the same bank goes in with each burst. Its write waits for
+  // the busy bank and then takes the RAM ahead of the queries, which is the
+  // only case in which a bank with waiting queries skips a read.
+  //
+  // A bank holds at most three queries, whatever the load. The issue side
+  // counts room for the queries in staging and for the entry the bank freed
+  // in the cycle before, so a fourth entry would need two cycles in a row
+  // without an answer, and so two cycles in a row without a read.
   rsp_stall_percent = 0;
   for (int bank = 0; bank < 32; bank++) begin
+    int id;
+    bit [63:0] route = bank_burst_route(bank);
+    if (route == '0) tb_fail($sformatf("no route for filter bank %0d", bank));
+    post_cmd(OP_INSERT, 0, 32, route, 20'h00777, id);
+    repeat (rounds)
     foreach (found[bank][i]) begin
       lookup_req_t req;
       req.family = 0;
@@ -53,6 +77,8 @@ task automatic t_bank_burst();
       directed_q.push_back(req);
     end
     drain();
+    wait_status(id, status);
+    expect_status(status, ST_OK, "insert during a burst");
     directed_rsp.delete();
   end
 endtask
