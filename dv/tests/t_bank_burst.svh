@@ -55,13 +55,14 @@ task automatic t_bank_burst();
   // Each bank in turn gets its list several times over in consecutive
   // cycles, and the scoreboard checks every answer. An insert whose filter
   // word lies in the same bank goes in with each burst. Its write waits for
-  // the busy bank and then takes the RAM ahead of the queries, which is the
-  // only case in which a bank with waiting queries skips a read.
+  // the busy bank and then takes the RAM ahead of the queries, the one case
+  // in which a bank that is free to read does not.
   //
   // A bank holds at most three queries, whatever the load. The issue side
   // counts room for the queries in staging and for the entry the bank freed
-  // in the cycle before, so a fourth entry would need two cycles in a row
-  // without an answer, and so two cycles in a row without a read.
+  // in the cycle before, so a fourth entry needs two cycles in a row without
+  // a read while queries wait. A waiting engine write takes only one such
+  // cycle, because it would have taken the idle RAM in the cycle before.
   rsp_stall_percent = 0;
   for (int bank = 0; bank < 32; bank++) begin
     int id;
