@@ -748,6 +748,12 @@ buffer then fills, and ``jl_req`` stops when its eight credits are gone.
 
 The issue stage keeps a room count per bank (0 to 4), less the queries
 issued and plus the entry the bank freed, which reaches it one cycle late.
+Because the count also holds the staged queries and that late entry, the
+queue itself never holds more than three queries (the checker asserts it).
+A fourth would need two cycles in a row without a read, and an engine write
+only takes the RAM in a cycle without a read or once after its wait runs
+out. The fourth entry is therefore never occupied, and "queue full" means a
+room count of 0 as the issue side sees it.
 
 Bank
 ~~~~

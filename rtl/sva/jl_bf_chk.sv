@@ -109,6 +109,19 @@ module jl_bf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bank_room_ok == 32'hFFFF_FFFF)
   else $error("bank queue written without room: %h", bank_room_ok);
 
+  // A fourth query would need two cycles in a row without a read in its
+  // bank, which an engine write that waits for a free RAM cycle never causes.
+  logic [31:0] bank_below_depth;
+  always_comb begin
+    for (int b = 0; b < 32; b++) begin
+      bank_below_depth[b] = !(&bf_occupied[b*4+:4]);
+    end
+  end
+
+  a_queue_three :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_below_depth == 32'hFFFF_FFFF)
+  else $error("bank queue holds four queries: %h", bank_below_depth);
+
   // every query is issued once and answered once, and an entry leaves
   // reassembly only when none of its queries is outstanding
   bit outstanding[RA_DEPTH*8];

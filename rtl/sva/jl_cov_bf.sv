@@ -6,6 +6,7 @@ module jl_cov_bf #(
     input wire clk,
     input wire rst_n,
 
+    input wire [BANKS*QUEUE_DEPTH-1:0] space,
     input wire [BANKS*QUEUE_DEPTH-1:0] occupied,
     input wire [BANKS*QUEUE_DEPTH-1:0] read_state,
     input wire [            BANKS-1:0] ans_valid,
@@ -17,12 +18,14 @@ module jl_cov_bf #(
     input wire                         pair
 );
 
-  // bank queues full
+  // Bank queues full, as the issue side sees them. The room count also holds
+  // the staged queries and the entry freed a cycle earlier, so the queue
+  // itself never holds more than three (a_queue_three in the checker).
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       c_queue_full :
-      cover property (@(posedge clk) disable iff (!rst_n) &occupied[bank*QUEUE_DEPTH+:QUEUE_DEPTH]);
+      cover property (@(posedge clk) disable iff (!rst_n) space[bank*QUEUE_DEPTH+:QUEUE_DEPTH] == 0);
     end
   endgenerate
 
@@ -66,6 +69,7 @@ endmodule
 bind jl_bf jl_cov_bf u_cov_bf (
     .clk       (clk),
     .rst_n     (rst_n),
+    .space     (bf_space),
     .occupied  (bf_occupied),
     .read_state(bf_read_state),
     .ans_valid (bf_ans_valid),
