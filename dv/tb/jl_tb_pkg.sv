@@ -632,4 +632,102 @@ package jl_tb_pkg;
     endfunction
   endclass
 
+  // Memory error statistics. Kinds follow the counters 0x170 to 0x180 and
+  // ERR_STATUS bits 0 to 4, and units are the index, the filter and the hash
+  // table, each of which logs at most one error a cycle.
+  localparam int EK_IDX_CORR = 0;
+  localparam int EK_IDX_UNCORR = 1;
+  localparam int EK_HT_CORR = 2;
+  localparam int EK_HT_UNCORR = 3;
+  localparam int EK_BF_PARITY = 4;
+
+  function automatic int error_unit(int kind);
+    return kind <= EK_IDX_UNCORR ? 0 : kind == EK_BF_PARITY ? 1 : 2;
+  endfunction
+
+  // kind of a log record, -1 for counter memory records
+  function automatic int record_kind(bit [31:0] word0);
+    case ({word0[19:16], word0[23:20]})
+      {4'd0, 4'd1}, {4'd1, 4'd1}: return EK_IDX_CORR;
+      {4'd0, 4'd2}, {4'd1, 4'd2}: return EK_IDX_UNCORR;
+      {4'd3, 4'd1}: return EK_HT_CORR;
+      {4'd3, 4'd2}: return EK_HT_UNCORR;
+      {4'd2, 4'd3}: return EK_BF_PARITY;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Expected counts of one stretch of planted errors. Every detected error
+  // counts once at its kind, logged or not, so a read of several bad entries
+  // in one cycle counts each of them. Where the specification leaves the
+  // number of reads free (an engine that may read a bucket again), only the
+  // lower bound is set and `open` lifts the upper one.
+  class jl_err_stats;
+    longint low[5];
+    longint high[5];
+    bit open[5];
+    int min_records[3];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (low[k]) begin
+        low[k] = 0;
+        high[k] = 0;
+        open[k] = 0;
+      end
+      foreach (min_records[u]) min_records[u] = 0;
+    endfunction
+
+    function void expect_errors(int kind, longint count, bit at_least = 0);
+      low[kind] += count;
+      high[kind] += count;
+      if (at_least) open[kind] = 1;
+    endfunction
+
+    // reads in separate cycles, each of which logs one record of its unit
+    function void expect_records(int unit, int count);
+      min_records[unit] += count;
+    endfunction
+
+    // counts: 0x170 to 0x180; same_cycle: 0x18C; records: log records by kind;
+    // overflow: LOG_OVERFLOW; status: ERR_STATUS. Stats, log and status must
+    // have been cleared together at the start of the stretch.
+    function void check(bit [31:0] counts[5], bit [31:0] same_cycle, int records[5], bit [31:0] overflow,
+                        bit [31:0] status, ref string problems[$]);
+      longint total = 0, logged = 0;
+      longint unit_count[3] = '{0, 0, 0};
+      longint unit_records[3] = '{0, 0, 0};
+      int units_hit = 0;
+      foreach (counts[k]) begin
+        if (counts[k] < low[k] || (!open[k] && counts[k] > high[k]))
+          problems.push_back($sformatf("counter %03h is %0d, expected %0d%s", 12'h170 + 12'(4 * k), counts[k],
+                                       low[k], open[k] ? " or more" : ""));
+        if (status[k] != (counts[k] != 0) || (low[k] > 0 && !status[k]))
+          problems.push_back($sformatf("ERR_STATUS bit %0d is %0d with counter %03h at %0d and %0d errors planted",
+                                       k, status[k], 12'h170 + 12'(4 * k), counts[k], low[k]));
+        if (records[k] > counts[k])
+          problems.push_back($sformatf("%0d records of kind counter %03h, which counts only %0d", records[k],
+                                       12'h170 + 12'(4 * k), counts[k]));
+        total += counts[k];
+        logged += records[k];
+        unit_count[error_unit(k)] += counts[k];
+        unit_records[error_unit(k)] += records[k];
+      end
+      if (total != logged + overflow + same_cycle)
+        problems.push_back($sformatf("%0d errors counted, but %0d logged, %0d lost to a full log and %0d at 0x18C",
+                                     total, logged, overflow, same_cycle));
+      foreach (unit_count[u]) begin
+        if (unit_count[u] > 0) units_hit++;
+        if (overflow == 0 && unit_count[u] > 0 && unit_records[u] < (min_records[u] > 0 ? min_records[u] : 1))
+          problems.push_back($sformatf("unit %0d logged %0d records, expected at least %0d", u, unit_records[u],
+                                       min_records[u] > 0 ? min_records[u] : 1));
+      end
+      if (same_cycle > total - units_hit)
+        problems.push_back($sformatf("0x18C counts %0d of %0d errors in %0d units", same_cycle, total, units_hit));
+    endfunction
+  endclass
+
 endpackage
