@@ -777,6 +777,7 @@ module tb;
   `include "t_invariants.svh"
   `include "t_bank_burst.svh"
   `include "perf_tests.svh"
+  `include "t_err_count.svh"
 
   task automatic finish_test(input string name);
     drain();
@@ -831,6 +832,7 @@ module tb;
       "t_regs": t_regs();
       "t_invariants": t_invariants();
       "t_bank_burst": t_bank_burst();
+      "t_err_count": t_err_count();
       default: run_extra_test(name, found);
     endcase
     if (!found) $fatal(1, "unknown test %s", name);
