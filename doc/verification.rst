@@ -167,10 +167,11 @@ which takes hours in simulation and is not part of CI. A test named in
        counters followed by deletes
    * - t_err_count
      - several errors read in one cycle: four bad ways of the matching
-       bucket, eight of a lost route's two buckets (some uncorrectable), an
-       insert and a delete among bad entries, a /12 walk over six corrected
-       index entries under lookups of two other bad entries, and four bad
-       filter words of one lookup. Every error must count at its kind
+       bucket, eight of a lost route's two buckets (some uncorrectable), 16
+       rounds of one to four bad ways of either kind at random places, an
+       insert and a delete among bad entries, a /12 walk in each family over
+       six corrected index entries under lookups of two other bad entries,
+       and four bad filter words of one lookup. Every error must count at its kind
        (0x170 to 0x180) and set its ERR_STATUS bit, and the records logged
        plus 0x18C must equal the errors counted. Where the engine may read a
        bucket or an entry more than once, only the lower bound is checked

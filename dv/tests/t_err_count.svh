@@ -173,8 +173,77 @@ function automatic void queue_lookup(bit family, bit [63:0] key);
   directed_q.push_back(req);
 endfunction
 
+// A /12 walk over six corrected entries of its family while lookups read
+// a corrected entry of the same family and an uncorrectable one of the other.
+task automatic walk_round(input bit family, input test_route_t near);
+  string what = $sformatf("IPv%0d index walk with lookups on two bad entries", family ? 6 : 4);
+  bit [63:0] base;
+  bit [127:0] word, empty_walk, empty_other;
+  bit [15:0] top_y;
+  bit clean;
+  int walked[$];
+  bit taken[16];
+  int id_walk;
+  int x_lookups = 0;
+  longint errors_before;
+  bit [19:0] next_hop = random_next_hop();
+
+  empty_walk = jl_tb_fmt_pkg::idx_encode(family, '{default: 0});
+  empty_other = jl_tb_fmt_pkg::idx_encode(!family, '{default: 0});
+  do begin
+    base = random_bits64() & length_mask(12);
+    clean = 1;
+    for (int i = 0; i < 16; i++) begin
+      u_backdoor.idx_get(family, base[63:48] | 16'(i), word);
+      if (word != empty_walk) clean = 0;
+    end
+  end while (!clean || model.answer(family, base).match);
+  do begin
+    top_y = 16'($urandom);
+    u_backdoor.idx_get(!family, top_y, word);
+  end while (word != empty_other || model.answer(!family, {top_y, 48'd0}).match);
+
+  count_start();
+  foreach (taken[i]) taken[i] = 0;
+  while (walked.size() < 6) begin
+    int pick = $urandom_range(15);
+    if (!taken[pick]) walked.push_back(pick);
+    taken[pick] = 1;
+  end
+  foreach (walked[i]) plant_idx(family, base[63:48] | 16'(walked[i]), 0);
+  plant_idx(family, near.prefix[63:48], 0);
+  plant_idx(!family, top_y, 1);
+  sb.error_region[{!family, top_y}] = 1'b1;
+  errors_before = sb.n_error;
+
+  for (int i = 0; i < 300; i++) begin
+    if (i % 2 == 0) begin
+      queue_lookup(family, address_under(near));
+      x_lookups++;
+    end else queue_lookup(!family, {top_y, 48'(random_bits64())});
+    if (i == 40) post_cmd(OP_INSERT, family, 12, base, next_hop, id_walk);
+  end
+  wait_cmds();
+  drain();
+  if (status_by_id[id_walk] == ST_OK) model.put(family, 12, base, next_hop);
+  else tb_fail($sformatf("%s: insert of the /12: %s", what, status_name(status_by_id[id_walk])));
+
+  // each lookup reads its entry once, the walk reads every entry at least once
+  err_expect.expect_errors(EK_IDX_CORR, x_lookups + walked.size(), 1);
+  err_expect.expect_errors(EK_IDX_UNCORR, sb.n_error - errors_before);
+  err_expect.expect_records(0, 1);
+  foreach (walked[i]) begin
+    u_backdoor.idx_get(family, base[63:48] | 16'(walked[i]), word);
+    if (jl_tb_fmt_pkg::idx_check(family, word).result != jl_tb_fmt_pkg::ECC_CLEAN)
+      tb_fail($sformatf("%s: index entry %04h not rewritten by the walk", what, base[63:48] | 16'(walked[i])));
+  end
+  if (sb.n_error == errors_before) tb_fail($sformatf("%s: no error response under the broken /16", what));
+  count_check(what);
+  sb.error_region.delete({!family, top_y});
+endtask
+
 task automatic t_err_count();
-  test_route_t r_one, r_lost, r_insert, r_absent, r_near, routes[$];
+  test_route_t r_one, r_lost, r_insert, r_absent, r_near, r_near6;
   test_route_t nested[4];
   int bank, way, bucket, status, banks[2], buckets[2];
   jl_tb_fmt_pkg::hash_t hash;
@@ -186,6 +255,7 @@ task automatic t_err_count();
   install_fresh(0, 24, r_one);
   install_fresh(1, 40, r_lost);
   install_fresh(0, 24, r_near);
+  install_fresh(1, 48, r_near6);
   for (int i = 0; i < 20; i++) begin
     test_route_t other;
     bit family = 1'($urandom);
@@ -234,6 +304,33 @@ task automatic t_err_count();
   err_expect.expect_errors(EK_HT_UNCORR, 8);
   err_expect.expect_records(2, 4);
   count_check(what, jl_tb_fmt_pkg::JL_AGENT_LOOKUP);
+
+  // One to four bad ways of either kind at random places. The rounds with
+  // one bad way have no second error in any cycle.
+  for (int round = 0; round < 16; round++) begin
+    int corrected = 0, uncorrectable = 0;
+    int lookups = $urandom_range(3, 1);
+    int slots[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    what = $sformatf("round %0d with %0d bad way%s", round, 1 + round % 4, round % 4 ? "s" : "");
+    for (int i = 7; i > 0; i--) begin
+      int j = $urandom_range(i);
+      int swap = slots[i];
+      slots[i] = slots[j];
+      slots[j] = swap;
+    end
+    count_start();
+    for (int i = 0; i < 1 + round % 4; i++) begin
+      bit two = 1'($urandom);
+      plant_ht(banks[slots[i] / 4], slots[i] % 4, buckets[slots[i] / 4], two);
+      if (two) uncorrectable++;
+      else corrected++;
+    end
+    probe_route(r_lost, lookups, uncorrectable > 0, what);
+    err_expect.expect_errors(EK_HT_CORR, corrected * lookups);
+    err_expect.expect_errors(EK_HT_UNCORR, uncorrectable * lookups);
+    err_expect.expect_records(2, lookups);
+    count_check(what, jl_tb_fmt_pkg::JL_AGENT_LOOKUP);
+  end
   sb.error_region.delete({r_lost.family, r_lost.prefix[63:48]});
 
   // an insert reads both candidate buckets at least once
@@ -269,71 +366,8 @@ task automatic t_err_count();
   err_expect.expect_errors(EK_HT_UNCORR, 3, 1);
   count_check(what, jl_tb_fmt_pkg::JL_AGENT_ENGINE);
 
-  // a /12 walk over six corrected entries while lookups read a corrected
-  // entry and an uncorrectable one of the other family
-  what = "index walk with lookups on two bad entries";
-  begin
-    bit [63:0] base;
-    bit [127:0] word, empty_v4, empty_v6;
-    bit [15:0] top_y;
-    bit clean;
-    int walked[$];
-    bit taken[16];
-    int id_walk;
-    int x_lookups = 0;
-    longint errors_before;
-    empty_v4 = jl_tb_fmt_pkg::idx_encode(0, '{default: 0});
-    empty_v6 = jl_tb_fmt_pkg::idx_encode(1, '{default: 0});
-    do begin
-      base = random_bits64() & length_mask(12);
-      clean = 1;
-      for (int i = 0; i < 16; i++) begin
-        u_backdoor.idx_get(0, base[63:48] | 16'(i), word);
-        if (word != empty_v4) clean = 0;
-      end
-    end while (!clean || model.answer(0, base).match);
-    do begin
-      top_y = 16'($urandom);
-      u_backdoor.idx_get(1, top_y, word);
-    end while (word != empty_v6 || model.answer(1, {top_y, 48'd0}).match);
-
-    count_start();
-    walked.delete();
-    foreach (taken[i]) taken[i] = 0;
-    while (walked.size() < 6) begin
-      int pick = $urandom_range(15);
-      if (!taken[pick]) walked.push_back(pick);
-      taken[pick] = 1;
-    end
-    foreach (walked[i]) plant_idx(0, base[63:48] | 16'(walked[i]), 0);
-    plant_idx(0, r_near.prefix[63:48], 0);
-    plant_idx(1, top_y, 1);
-    sb.error_region[{1'b1, top_y}] = 1'b1;
-    errors_before = sb.n_error;
-
-    for (int i = 0; i < 300; i++) begin
-      if (i % 2 == 0) begin
-        queue_lookup(0, address_under(r_near));
-        x_lookups++;
-      end else queue_lookup(1, {top_y, 48'(random_bits64())});
-      if (i == 40) post_cmd(OP_INSERT, 0, 12, base, 20'h00C12, id_walk);
-    end
-    wait_cmds();
-    drain();
-    if (status_by_id[id_walk] == ST_OK) model.put(0, 12, base, 20'h00C12);
-    else tb_fail($sformatf("%s: insert of the /12: %s", what, status_name(status_by_id[id_walk])));
-    err_expect.expect_errors(EK_IDX_CORR, x_lookups + walked.size(), 1);
-    err_expect.expect_errors(EK_IDX_UNCORR, sb.n_error - errors_before);
-    err_expect.expect_records(0, 1);
-    foreach (walked[i]) begin
-      u_backdoor.idx_get(0, base[63:48] | 16'(walked[i]), word);
-      if (jl_tb_fmt_pkg::idx_check(0, word).result != jl_tb_fmt_pkg::ECC_CLEAN)
-        tb_fail($sformatf("%s: index entry %04h not rewritten by the walk", what, base[63:48] | 16'(walked[i])));
-    end
-    if (sb.n_error == errors_before) tb_fail($sformatf("%s: no error response under the broken /16", what));
-    count_check(what);
-    sb.error_region.delete({1'b1, top_y});
-  end
+  walk_round(0, r_near);
+  walk_round(1, r_near6);
 
   // four nested routes whose filter words lie in four banks, read by one lookup
   what = "four filter words of one lookup";
