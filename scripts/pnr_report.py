@@ -48,6 +48,10 @@ def unit_row(unit_dir, unit):
     """Figures of one unit, and the list of what is missing or unmet."""
     row = {"unit": unit}
     problems = []
+    if not unit_dir.is_dir():
+        for name in ("rtl", "size", "slack", "record", "drc_file", "lec", "time"):
+            row[name] = None
+        return row, [f"not run (no {unit_dir})"]
 
     def take(name, function):
         try:
