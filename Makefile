@@ -24,6 +24,7 @@ LIBERTY_FILES = $(foreach group,AO INVBUF OA SEQ SIMPLE,\
 DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SDC := syn/jl.sdc
 PNR_CONFIG := syn/config.mk
+SIGNOFF_PATHS := syn/signoff_paths.tcl
 PNR_PARAMS := $(shell awk '$$1 == "export" && $$2 == "VERILOG_TOP_PARAMS" \
   { for (i = 4; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }' $(PNR_CONFIG))
 PNR_DIR = $(BUILD)/pnr
@@ -137,7 +138,7 @@ $(PNR_UNIT_DIR)/flow.done: $(PNR_UNIT_DIR)/synth/$(UNIT).v
 	$(PNR_FLOW_CMD) > $(PNR_UNIT_DIR)/flow.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/flow.log; exit 1; }
 	touch $@
 
-$(PNR_UNIT_DIR)/signoff.done: $(PNR_UNIT_DIR)/flow.done tools/pnr_signoff.tcl
+$(PNR_UNIT_DIR)/signoff.done: $(PNR_UNIT_DIR)/flow.done tools/pnr_signoff.tcl $(SIGNOFF_PATHS)
 	$(PNR_SIGNOFF_CMD) > $(PNR_UNIT_DIR)/signoff.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/signoff.log; exit 1; }
 	touch $@
 

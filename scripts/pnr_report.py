@@ -49,7 +49,7 @@ def unit_row(unit_dir, unit):
     row = {"unit": unit}
     problems = []
     if not unit_dir.is_dir():
-        for name in ("rtl", "size", "slack", "record", "drc_file", "lec", "time"):
+        for name in ("rtl", "size", "slack", "paths", "record", "drc_file", "lec", "time"):
             row[name] = None
         return row, [f"not run (no {unit_dir})"]
 
@@ -101,6 +101,18 @@ def unit_row(unit_dir, unit):
         return found
 
     take("slack", slacks)
+
+    # watched paths, worst slack per corner and side
+    def watched():
+        found = {}
+        if not signoff_log.is_file():
+            return found
+        text = read_text(signoff_log)
+        for name, corner, side, value in re.findall(r"^signoff path (\S+) (\S+) (setup|hold) (\S+)$", text, re.M):
+            found.setdefault(name, []).append(f"{corner} {side} {value}")
+        return found
+
+    take("paths", watched)
 
     # routing and router checks from the sign-off run record
     record_path = unit_dir / "signoff.json"
@@ -208,6 +220,8 @@ def main():
             cell(row["time"] / 60 if row["time"] is not None else None, "{:.0f}"),
             "pass" if not problems else "FAIL",
         ))
+        for name, slacks in (row["paths"] or {}).items():
+            notes.append(f"{unit}: path {name} slack (ps) " + ", ".join(slacks))
         for problem in problems:
             notes.append(f"{unit}: {problem}")
         failed = failed or bool(problems)

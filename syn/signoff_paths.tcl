@@ -1,0 +1,29 @@
+# Paths watched at sign-off
+
+# Prints the worst setup and hold slack of the paths between two groups of
+# registers at each corner, and the worst setup path in full.
+proc watch_path {name from_pattern to_pattern} {
+  set from [get_cells -quiet $from_pattern]
+  set to [get_cells -quiet $to_pattern]
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    error "watched path $name: no register matches $from_pattern or $to_pattern"
+  }
+  foreach corner $::env(CORNERS) {
+    foreach {side delay} {setup max hold min} {
+      set ends [find_timing_paths -from $from -to $to -path_delay $delay -corner $corner]
+      if {[llength $ends] == 0} {
+        error "watched path $name: no $side path at $corner"
+      }
+      set slack [get_property [lindex $ends 0] slack]
+      puts [format "signoff path %s %s %s %.2f" $name $corner $side $slack]
+    }
+    report_checks -from $from -to $to -path_delay max -corner $corner -fields {fanout}
+  }
+}
+
+# The saturating overflow count of the error log misses the clock by 172 ps
+# in the strict synthesis report (ideal clocks, no buffering), so the routed
+# jl_csr shows where it stands.
+if {$::env(DESIGN_NAME) eq "jl_csr"} {
+  watch_path log_overflow {u_log.log_free_q*} {u_log.log_overflow_q*}
+}
