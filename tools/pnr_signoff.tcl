@@ -22,5 +22,8 @@ foreach corner $::env(CORNERS) {
 }
 report_checks -path_delay max -corner WC -path_group clk
 
+# paths that a unit watches, from syn/
+source $::env(SIGNOFF_PATHS_TCL)
+
 # The run record passes only if all of these pass.
 check_run -last {routed route_violations setup hold}

@@ -58,7 +58,8 @@ PNR_MAKE = cd $(PNR_UNIT_DIR) && MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
 PNR_FLOW_CMD = ($(PNR_MAKE) finish)
 PNR_SIGNOFF_CMD = ($(PNR_MAKE) -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc \
   OR_ARGS="--run-record $(abspath $(PNR_UNIT_DIR))/signoff.json" \
-  RUN_SCRIPT=$(abspath tools/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run)
+  RUN_SCRIPT=$(abspath tools/pnr_signoff.tcl) SIGNOFF_PATHS_TCL=$(abspath $(SIGNOFF_PATHS)) \
+  RUN_LOG_NAME_STEM=7_signoff run)
 
 # equivalence of the routed netlist with the RTL
 # The checker refuses inputs in its working folder, so they go one below.
