@@ -276,6 +276,12 @@ Delete
    holds an uncorrectable entry, ECC_ERROR if it is not found cleanly and
    one does. Otherwise the route is removed and the status is OK. An
    uncorrectable entry beside a clean match does not stop delete or modify.
+   A route of length L of 16 or less is replaced in the index by the route
+   that covers it, found by looking up the lengths L-1 down to 0 in turn.
+   If a length has no clean match in its two candidate buckets and one of
+   them holds an uncorrectable entry, the covering route cannot be known, so
+   the delete ends there with ECC_ERROR and nothing changed. Software clears
+   the bad entry, reinserts the route it held and deletes again.
 
 Modify
    The same checks as delete. Otherwise the route's next hop is replaced.
