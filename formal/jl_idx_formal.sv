@@ -42,7 +42,8 @@ module jl_idx_formal #(
   logic        op_done;
   logic        err_valid;
   logic [63:0] err_rec;
-  logic        err_drop;
+  logic [ 1:0] err_drop_corr;
+  logic [ 1:0] err_drop_uncorr;
 
   jl_idx #(
       .IDX_AW(IDX_AW)
@@ -73,7 +74,8 @@ module jl_idx_formal #(
       .idx_upd_op_done       (op_done),
       .idx_err_valid         (err_valid),
       .idx_err_rec           (err_rec),
-      .idx_err_drop          (err_drop)
+      .idx_err_drop_corr     (err_drop_corr),
+      .idx_err_drop_uncorr   (err_drop_uncorr)
   );
 
   // reset in the first cycle

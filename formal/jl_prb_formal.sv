@@ -79,7 +79,8 @@ module jl_prb_formal #(
       .prb_upd_rerr       (),
       .prb_err_valid      (),
       .prb_err_rec        (),
-      .prb_err_drop       (),
+      .prb_err_drop_corr  (),
+      .prb_err_drop_uncorr(),
       .prb_stat_probes    (),
       .prb_stat_misses    ()
   );

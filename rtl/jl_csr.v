@@ -52,13 +52,15 @@ module jl_csr (
     // error records
     input wire        idx_err_valid,
     input wire [63:0] idx_err_rec,
-    input wire        idx_err_drop,
+    input wire [ 1:0] idx_err_drop_corr,
+    input wire [ 1:0] idx_err_drop_uncorr,
     input wire        bf_err_valid,
     input wire [63:0] bf_err_rec,
     input wire [ 5:0] bf_err_drops,
     input wire        prb_err_valid,
     input wire [63:0] prb_err_rec,
-    input wire        prb_err_drop,
+    input wire [ 4:0] prb_err_drop_corr,
+    input wire [ 4:0] prb_err_drop_uncorr,
     input wire        upd_err_valid,
     input wire [63:0] upd_err_rec,
 
@@ -137,6 +139,11 @@ module jl_csr (
   localparam ES_W = 8;
   localparam ES_LOG_W = 7;
   localparam ES_CNT_SAT = 7;
+  localparam ES_IDX_CORR = 0;
+  localparam ES_IDX_UNCORR = 1;
+  localparam ES_HT_CORR = 2;
+  localparam ES_HT_UNCORR = 3;
+  localparam ES_BF_PARITY = 4;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -223,6 +230,7 @@ module jl_csr (
   wire [63:0] csr_log_head;
   wire [31:0] csr_log_overflow;
   wire [ES_LOG_W-1:0] csr_log_err_set;
+  wire [ES_LOG_W-1:0] csr_drop_err_set;
   wire csr_log_pop;
   wire csr_log_overflow_clear;
   wire [2:0] csr_log_idx_corr;
@@ -331,7 +339,16 @@ module jl_csr (
   assign csr_err_clear = (csr_wr_exec && (csr_aw_addr_q == RA_ERR_STATUS) && csr_wr_strb[0]) ?
       csr_wr_data[ES_W-1:0] : {ES_W{1'b0}};
   assign csr_err_set[ES_CNT_SAT] = (upd_stat_sat != 3'd0);
-  assign csr_err_set[ES_LOG_W-1:0] = csr_log_err_set;
+
+  // Errors that were not logged set their bits directly, because the log
+  // classifies only the one record of each unit.
+  assign csr_drop_err_set[ES_IDX_CORR] = (idx_err_drop_corr != 2'd0);
+  assign csr_drop_err_set[ES_IDX_UNCORR] = (idx_err_drop_uncorr != 2'd0);
+  assign csr_drop_err_set[ES_HT_CORR] = (prb_err_drop_corr != 5'd0);
+  assign csr_drop_err_set[ES_HT_UNCORR] = (prb_err_drop_uncorr != 5'd0);
+  assign csr_drop_err_set[ES_BF_PARITY] = (bf_err_drops != 6'd0);
+  assign csr_drop_err_set[ES_LOG_W-1:ES_BF_PARITY+1] = {(ES_LOG_W - ES_BF_PARITY - 1) {1'b0}};
+  assign csr_err_set[ES_LOG_W-1:0] = csr_log_err_set | csr_drop_err_set;
   assign csr_log_overflow_clear = csr_wr_exec && (csr_aw_addr_q == RA_LOG_OVERFLOW);
   assign csr_stats_clear = csr_wr_exec && (csr_aw_addr_q == RA_STAT_CTRL) && csr_wr_strb[0] && csr_wr_data[0];
 
@@ -608,8 +625,10 @@ module jl_csr (
       .log_ht_uncorr        (csr_log_ht_uncorr),
       .log_parity           (csr_log_parity),
       .log_mem              (csr_log_mem),
-      .idx_err_drop         (idx_err_drop),
-      .prb_err_drop         (prb_err_drop),
+      .idx_err_drop_corr    (idx_err_drop_corr),
+      .idx_err_drop_uncorr  (idx_err_drop_uncorr),
+      .prb_err_drop_corr    (prb_err_drop_corr),
+      .prb_err_drop_uncorr  (prb_err_drop_uncorr),
       .bf_err_drops         (bf_err_drops),
       .stats_rd_index       (csr_ar_addr_q[5:0]),
       .stats_rd_data        (csr_stats_rd_data)

@@ -43,8 +43,12 @@ module jl_csr_stats (
     input wire [2:0] log_ht_uncorr,
     input wire [2:0] log_parity,
     input wire [2:0] log_mem,
-    input wire       idx_err_drop,
-    input wire       prb_err_drop,
+
+    // errors of the cycle that were not logged, by kind
+    input wire [1:0] idx_err_drop_corr,
+    input wire [1:0] idx_err_drop_uncorr,
+    input wire [4:0] prb_err_drop_corr,
+    input wire [4:0] prb_err_drop_uncorr,
     input wire [5:0] bf_err_drops,
 
     // read port
@@ -97,14 +101,19 @@ module jl_csr_stats (
 
   integer                n;
 
-  reg     [ST_INC_W-1:0] stats_inc       [0:ST_N-1];
-  reg     [ST_INC_W-1:0] stats_inc_s1    [0:ST_N-1];
+  reg     [ST_INC_W-1:0] stats_inc        [0:ST_N-1];
+  reg     [ST_INC_W-1:0] stats_inc_s1     [0:ST_N-1];
   reg                    stats_insert_s1;
   reg     [         5:0] stats_moves_s1;
   reg                    stats_clear_s1;
-  reg     [    ST_W-1:0] stats_count_q   [0:ST_N-1];
+  reg     [    ST_W-1:0] stats_count_q    [0:ST_N-1];
 
   wire                   stats_insert;
+  wire    [ST_INC_W-1:0] stats_idx_corr;
+  wire    [ST_INC_W-1:0] stats_idx_uncorr;
+  wire    [ST_INC_W-1:0] stats_ht_corr;
+  wire    [ST_INC_W-1:0] stats_ht_uncorr;
+  wire    [ST_INC_W-1:0] stats_parity;
   wire    [ST_INC_W-1:0] stats_drops;
 
   function [ST_INC_W-1:0] stats_bit;
@@ -115,8 +124,15 @@ module jl_csr_stats (
   endfunction
 
   assign stats_insert = upd_stat_cmd && (upd_stat_opcode == JL_OP_INSERT);
-  assign stats_drops  = stats_bit(idx_err_drop) + stats_bit(prb_err_drop) +
-      {{(ST_INC_W - 6) {1'b0}}, bf_err_drops};
+
+  // every detected error counts at its kind, logged or not
+  assign stats_idx_corr = {4'd0, log_idx_corr} + {5'd0, idx_err_drop_corr};
+  assign stats_idx_uncorr = {4'd0, log_idx_uncorr} + {5'd0, idx_err_drop_uncorr};
+  assign stats_ht_corr = {4'd0, log_ht_corr} + {2'd0, prb_err_drop_corr};
+  assign stats_ht_uncorr = {4'd0, log_ht_uncorr} + {2'd0, prb_err_drop_uncorr};
+  assign stats_parity = {4'd0, log_parity} + {1'b0, bf_err_drops};
+  assign stats_drops = {5'd0, idx_err_drop_corr} + {5'd0, idx_err_drop_uncorr} +
+      {2'd0, prb_err_drop_corr} + {2'd0, prb_err_drop_uncorr} + {1'b0, bf_err_drops};
 
   // increments, one per counter
   always @(*) begin
@@ -149,11 +165,11 @@ module jl_csr_stats (
         ST_MOVES: stats_inc[n] = stats_insert ? {1'b0, upd_stat_moves} : {ST_INC_W{1'b0}};
         ST_MOVES_MAX: stats_inc[n] = {ST_INC_W{1'b0}};
         ST_SAT: stats_inc[n] = {4'd0, upd_stat_sat};
-        ST_IDX_CORR: stats_inc[n] = {4'd0, log_idx_corr};
-        ST_IDX_UNCORR: stats_inc[n] = {4'd0, log_idx_uncorr};
-        ST_HT_CORR: stats_inc[n] = {4'd0, log_ht_corr};
-        ST_HT_UNCORR: stats_inc[n] = {4'd0, log_ht_uncorr};
-        ST_PARITY: stats_inc[n] = {4'd0, log_parity};
+        ST_IDX_CORR: stats_inc[n] = stats_idx_corr;
+        ST_IDX_UNCORR: stats_inc[n] = stats_idx_uncorr;
+        ST_HT_CORR: stats_inc[n] = stats_ht_corr;
+        ST_HT_UNCORR: stats_inc[n] = stats_ht_uncorr;
+        ST_PARITY: stats_inc[n] = stats_parity;
         ST_MEM: stats_inc[n] = {4'd0, log_mem};
         ST_BYPASS: stats_inc[n] = stats_bit(bf_stat_bypass);
         ST_DROP: stats_inc[n] = stats_drops;

@@ -45,7 +45,8 @@ module jl_idx #(
 
     output wire        idx_err_valid,
     output wire [63:0] idx_err_rec,
-    output wire        idx_err_drop
+    output wire [ 1:0] idx_err_drop_corr,
+    output wire [ 1:0] idx_err_drop_uncorr
 );
 
   // the shared list holds every unit's constants
@@ -533,7 +534,15 @@ module jl_idx #(
   wire idx_lane1_err = lane1_err_valid && !idx_op_repair;
 
   // error records, lookup first, then lane 0, then lane 1
-  wire [1:0] idx_err_count = {1'b0, idx_lk_err_3} + {1'b0, idx_lane0_err} + {1'b0, idx_lane1_err};
+  wire idx_err_any = idx_lk_err_3 || idx_lane0_err || idx_lane1_err;
+
+  // errors left out of the record, by kind
+  wire idx_lane0_unlogged = idx_lane0_err && idx_lk_err_3;
+  wire idx_lane1_unlogged = idx_lane1_err && (idx_lk_err_3 || idx_lane0_err);
+  wire [1:0] idx_drop_corr = {1'b0, idx_lane0_unlogged && !lane0_err_uncorrectable} +
+      {1'b0, idx_lane1_unlogged && !lane1_err_uncorrectable};
+  wire [1:0] idx_drop_uncorr = {1'b0, idx_lane0_unlogged && lane0_err_uncorrectable} +
+      {1'b0, idx_lane1_unlogged && lane1_err_uncorrectable};
 
   reg idx_err_uncorrectable;
   reg idx_err_agent_engine;
@@ -562,16 +571,19 @@ module jl_idx #(
   end
 
   reg        idx_err_valid_q;
-  reg        idx_err_drop_q;
+  reg [ 1:0] idx_err_drop_corr_q;
+  reg [ 1:0] idx_err_drop_uncorr_q;
   reg [63:0] idx_err_rec_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idx_err_valid_q <= 1'b0;
-      idx_err_drop_q  <= 1'b0;
+      idx_err_valid_q       <= 1'b0;
+      idx_err_drop_corr_q   <= 2'd0;
+      idx_err_drop_uncorr_q <= 2'd0;
     end else begin
-      idx_err_valid_q <= (idx_err_count != 2'd0);
-      idx_err_drop_q  <= (idx_err_count > 2'd1);
+      idx_err_valid_q       <= idx_err_any;
+      idx_err_drop_corr_q   <= idx_drop_corr;
+      idx_err_drop_uncorr_q <= idx_drop_uncorr;
     end
   end
 
@@ -586,8 +598,9 @@ module jl_idx #(
   end
 
   assign idx_err_valid = idx_err_valid_q;
-  assign idx_err_rec   = idx_err_rec_q;
-  assign idx_err_drop  = idx_err_drop_q;
+  assign idx_err_rec = idx_err_rec_q;
+  assign idx_err_drop_corr = idx_err_drop_corr_q;
+  assign idx_err_drop_uncorr = idx_err_drop_uncorr_q;
 
   // result of CHECK, held from the lane's read until done
   reg idx_check_bad_q;

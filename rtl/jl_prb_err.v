@@ -1,6 +1,6 @@
 // Error record of the cycle: the first corrected or uncorrectable entry among
-// lane 0, lane 1 and the engine read, in that order, with a drop pulse when a
-// further entry of the same cycle is not logged.
+// lane 0, lane 1 and the engine read, in that order. The further entries of
+// the same cycle are not logged, and we count them by kind for the statistics.
 module jl_prb_err #(
     parameter HT_BUCKET_AW = 14
 ) (
@@ -32,7 +32,8 @@ module jl_prb_err #(
 
     output wire        prb_err_valid,
     output wire [63:0] prb_err_rec,
-    output wire        prb_err_drop
+    output wire [ 4:0] prb_err_drop_corr,
+    output wire [ 4:0] prb_err_drop_uncorr
 );
 
   // shared constants, most unused here
@@ -48,6 +49,7 @@ module jl_prb_err #(
   localparam WORD1_LSB = 32;
   localparam LOC_BUCKET_LSB = WORD1_LSB + JL_HT_BANK_W;
   localparam LOC_WAY_LSB = LOC_BUCKET_LSB + JL_HT_BUCKET_AW_MAX;
+  localparam DROP_W = 5;
 
   // candidates in priority order
   reg [SOURCES-1:0] prb_flag;
@@ -109,17 +111,34 @@ module jl_prb_err #(
     end
   end
 
-  reg             prb_err_v_q;
-  reg [REC_W-1:0] prb_err_rec_q;
-  reg             prb_err_drop_q;
+  // unlogged entries by kind
+  function [DROP_W-1:0] prb_ones;
+    input [SOURCES-1:0] bits;
+    integer b;
+    begin
+      prb_ones = {DROP_W{1'b0}};
+      for (b = 0; b < SOURCES; b = b + 1) begin
+        prb_ones = prb_ones + {{(DROP_W - 1) {1'b0}}, bits[b]};
+      end
+    end
+  endfunction
+
+  wire [SOURCES-1:0] prb_unlogged = prb_flag & ~prb_first;
+
+  reg                prb_err_v_q;
+  reg  [  REC_W-1:0] prb_err_rec_q;
+  reg  [ DROP_W-1:0] prb_err_drop_corr_q;
+  reg  [ DROP_W-1:0] prb_err_drop_uncorr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prb_err_v_q    <= 1'b0;
-      prb_err_drop_q <= 1'b0;
+      prb_err_v_q           <= 1'b0;
+      prb_err_drop_corr_q   <= {DROP_W{1'b0}};
+      prb_err_drop_uncorr_q <= {DROP_W{1'b0}};
     end else begin
-      prb_err_v_q    <= |prb_flag;
-      prb_err_drop_q <= |(prb_flag & ~prb_first);
+      prb_err_v_q           <= |prb_flag;
+      prb_err_drop_corr_q   <= prb_ones(prb_unlogged & ~prb_unc);
+      prb_err_drop_uncorr_q <= prb_ones(prb_unlogged & prb_unc);
     end
   end
 
@@ -128,7 +147,8 @@ module jl_prb_err #(
   end
 
   assign prb_err_valid = prb_err_v_q;
-  assign prb_err_rec   = prb_err_rec_q;
-  assign prb_err_drop  = prb_err_drop_q;
+  assign prb_err_rec = prb_err_rec_q;
+  assign prb_err_drop_corr = prb_err_drop_corr_q;
+  assign prb_err_drop_uncorr = prb_err_drop_uncorr_q;
 
 endmodule

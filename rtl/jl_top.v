@@ -231,8 +231,10 @@ module jl_top #(
   wire [                63:0]   prb_err_rec;
   wire                          upd_err_valid;
   wire [                63:0]   upd_err_rec;
-  wire                          idx_err_drop;
-  wire                          prb_err_drop;
+  wire [                 1:0]   idx_err_drop_corr;
+  wire [                 1:0]   idx_err_drop_uncorr;
+  wire [                 4:0]   prb_err_drop_corr;
+  wire [                 4:0]   prb_err_drop_uncorr;
 
   // statistics events
   wire                          req_stat_accept;
@@ -341,7 +343,8 @@ module jl_top #(
       .idx_upd_bad_top16     (idx_upd_bad_top16),
       .idx_err_valid         (idx_err_valid),
       .idx_err_rec           (idx_err_rec),
-      .idx_err_drop          (idx_err_drop)
+      .idx_err_drop_corr     (idx_err_drop_corr),
+      .idx_err_drop_uncorr   (idx_err_drop_uncorr)
   );
 
   jl_bf #(
@@ -438,7 +441,8 @@ module jl_top #(
       .prb_upd_rerr       (prb_upd_rerr),
       .prb_err_valid      (prb_err_valid),
       .prb_err_rec        (prb_err_rec),
-      .prb_err_drop       (prb_err_drop),
+      .prb_err_drop_corr  (prb_err_drop_corr),
+      .prb_err_drop_uncorr(prb_err_drop_uncorr),
       .prb_stat_probes    (prb_stat_probes),
       .prb_stat_misses    (prb_stat_misses)
   );
@@ -621,13 +625,15 @@ module jl_top #(
       .upd_csr_cnt_stale    (upd_csr_cnt_stale),
       .idx_err_valid        (idx_err_valid),
       .idx_err_rec          (idx_err_rec),
-      .idx_err_drop         (idx_err_drop),
+      .idx_err_drop_corr    (idx_err_drop_corr),
+      .idx_err_drop_uncorr  (idx_err_drop_uncorr),
       .bf_err_valid         (bf_err_valid),
       .bf_err_rec           (bf_err_rec),
       .bf_err_drops         (bf_err_drops),
       .prb_err_valid        (prb_err_valid),
       .prb_err_rec          (prb_err_rec),
-      .prb_err_drop         (prb_err_drop),
+      .prb_err_drop_corr    (prb_err_drop_corr),
+      .prb_err_drop_uncorr  (prb_err_drop_uncorr),
       .upd_err_valid        (upd_err_valid),
       .upd_err_rec          (upd_err_rec),
       .req_stat_accept      (req_stat_accept),

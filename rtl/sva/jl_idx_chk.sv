@@ -11,7 +11,8 @@ module jl_idx_chk (
     input logic       upd_idx_op_req,
     input logic       idx_upd_op_done,
     input logic       idx_err_valid,
-    input logic       idx_err_drop,
+    input logic [1:0] idx_err_drop_corr,
+    input logic [1:0] idx_err_drop_uncorr,
     input logic [2:0] idx_state_q,
 
     input logic hit_v4_0,
@@ -142,8 +143,13 @@ module jl_idx_chk (
   cover property (idx_upd_bad_valid && upd_idx_bad_ready);
 
   // error records
+  // The lookup and the two walk lanes give at most three errors a cycle, and
+  // one of them is always logged.
+  wire [2:0] chk_unlogged = 3'(idx_err_drop_corr) + 3'(idx_err_drop_uncorr);
   a_drop_with_record :
-  assert property (idx_err_drop |-> idx_err_valid);
+  assert property (chk_unlogged != 3'd0 |-> idx_err_valid);
+  a_drop_at_most_two :
+  assert property (chk_unlogged <= 3'd2);
 
   // A lookup takes the whole word its RAM read in the lookup's own cycle.
   // Together with the write checks below, the word is the entry as the walk
@@ -201,7 +207,11 @@ module jl_idx_chk (
   c_both_lanes_write :
   cover property (lane0_write && lane1_write);
   c_drop :
-  cover property (idx_err_drop);
+  cover property (chk_unlogged != 3'd0);
+  c_drop_two :
+  cover property (chk_unlogged == 3'd2);
+  c_drop_uncorr :
+  cover property (idx_err_drop_uncorr != 2'd0);
 
 endmodule
 
@@ -214,7 +224,8 @@ bind jl_idx jl_idx_chk u_chk (
     .upd_idx_op_req   (upd_idx_op_req),
     .idx_upd_op_done  (idx_upd_op_done),
     .idx_err_valid    (idx_err_valid),
-    .idx_err_drop     (idx_err_drop),
+    .idx_err_drop_corr  (idx_err_drop_corr),
+    .idx_err_drop_uncorr(idx_err_drop_uncorr),
     .idx_state_q      (idx_state_q),
     .hit_v4_0         (idx_hit_v4_0),
     .hit_v4_1         (idx_hit_v4_1),

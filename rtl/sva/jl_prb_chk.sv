@@ -505,3 +505,79 @@ bind jl_prb_lane jl_prb_lane_chk u_lane_chk (
     .hold_v     (prb_hold_v_q),
     .hold_slot  (prb_hold_slot_q)
 );
+
+// Checker of the error record: every corrected or uncorrectable entry of a
+// cycle is either the one logged or counted among the unlogged of its kind.
+module jl_prb_err_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       l0_valid,
+    input logic [7:0] l0_corr,
+    input logic [7:0] l0_uncorr,
+    input logic       l1_valid,
+    input logic [7:0] l1_corr,
+    input logic [7:0] l1_uncorr,
+    input logic       eng_valid,
+    input logic [3:0] eng_corr,
+    input logic [3:0] eng_uncorr,
+
+    input logic        prb_err_valid,
+    input logic [63:0] prb_err_rec,
+    input logic [ 4:0] prb_err_drop_corr,
+    input logic [ 4:0] prb_err_drop_uncorr
+);
+
+  localparam int KIND_LSB = 20;
+  localparam logic [3:0] KIND_CORRECTED = 4'd1;
+  localparam logic [3:0] KIND_UNCORRECTABLE = 4'd2;
+
+  wire [19:0] flagged = {
+    {4{eng_valid}} & (eng_corr | eng_uncorr),
+    {8{l1_valid}} & (l1_corr | l1_uncorr),
+    {8{l0_valid}} & (l0_corr | l0_uncorr)
+  };
+  wire [19:0] uncorrectable = flagged & {eng_uncorr, l1_uncorr, l0_uncorr};
+  wire [19:0] corrected = flagged & ~uncorrectable;
+  wire [3:0] kind = prb_err_rec[KIND_LSB+:4];
+  wire logged_corr = prb_err_valid && (kind == KIND_CORRECTED);
+  wire logged_uncorr = prb_err_valid && (kind == KIND_UNCORRECTABLE);
+
+  a_record_when_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 prb_err_valid == $past(flagged != 20'd0))
+  else $error("record valid %0b for flags %h", prb_err_valid, $past(flagged));
+
+  a_corrected_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ##1 prb_err_drop_corr + 5'(logged_corr) == $past(5'($countones(corrected))))
+  else $error("corrected: %0d unlogged and %0b logged, %0d seen", prb_err_drop_corr, logged_corr,
+              $past($countones(corrected)));
+
+  a_uncorrectable_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ##1 prb_err_drop_uncorr + 5'(logged_uncorr) == $past(5'($countones(uncorrectable))))
+  else $error("uncorrectable: %0d unlogged and %0b logged, %0d seen", prb_err_drop_uncorr,
+              logged_uncorr, $past($countones(uncorrectable)));
+
+  c_several :
+  cover property (@(posedge clk) disable iff (!rst_n) 6'(prb_err_drop_corr) + 6'(prb_err_drop_uncorr) >= 6'd2);
+
+endmodule
+
+bind jl_prb_err jl_prb_err_chk u_err_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .l0_valid           (l0_valid),
+    .l0_corr            (l0_corr),
+    .l0_uncorr          (l0_uncorr),
+    .l1_valid           (l1_valid),
+    .l1_corr            (l1_corr),
+    .l1_uncorr          (l1_uncorr),
+    .eng_valid          (eng_valid),
+    .eng_corr           (eng_corr),
+    .eng_uncorr         (eng_uncorr),
+    .prb_err_valid      (prb_err_valid),
+    .prb_err_rec        (prb_err_rec),
+    .prb_err_drop_corr  (prb_err_drop_corr),
+    .prb_err_drop_uncorr(prb_err_drop_uncorr)
+);

@@ -104,7 +104,8 @@ module tb;
   logic init_busy, init_done, eng_busy, cnt_stale;
   logic err_valid[4];
   logic [63:0] err_rec[4];
-  logic idx_drop, prb_drop;
+  logic [1:0] idx_drop_corr, idx_drop_uncorr;
+  logic [4:0] prb_drop_corr, prb_drop_uncorr;
   logic [5:0] bf_drops;
   logic st_accept, st_hold, st_slot, st_credit, st_buf, st_bypass, st_rsp, st_long, st_cmd;
   logic [6:0] st_queries, st_positives;
@@ -154,13 +155,15 @@ module tb;
       .upd_csr_cnt_stale    (cnt_stale),
       .idx_err_valid        (err_valid[0]),
       .idx_err_rec          (err_rec[0]),
-      .idx_err_drop         (idx_drop),
+      .idx_err_drop_corr    (idx_drop_corr),
+      .idx_err_drop_uncorr  (idx_drop_uncorr),
       .bf_err_drops         (bf_drops),
       .bf_err_valid         (err_valid[1]),
       .bf_err_rec           (err_rec[1]),
       .prb_err_valid        (err_valid[2]),
       .prb_err_rec          (err_rec[2]),
-      .prb_err_drop         (prb_drop),
+      .prb_err_drop_corr    (prb_drop_corr),
+      .prb_err_drop_uncorr  (prb_drop_uncorr),
       .upd_err_valid        (err_valid[3]),
       .upd_err_rec          (err_rec[3]),
       .req_stat_accept      (st_accept),
@@ -365,8 +368,10 @@ module tb;
 
   task automatic idle_events();
     for (int k = 0; k < 4; k++) err_valid[k] = 1'b0;
-    idx_drop = 0;
-    prb_drop = 0;
+    idx_drop_corr = 0;
+    idx_drop_uncorr = 0;
+    prb_drop_corr = 0;
+    prb_drop_uncorr = 0;
     bf_drops = 0;
     st_accept = 0;
     st_hold = 0;
@@ -411,9 +416,16 @@ module tb;
     st_moves = (st_cmd && st_opcode == 1) ? $urandom_range(63) : 0;
     st_sat = $urandom_range(7) == 0 ? $urandom_range(1, 7) : 0;
     st_rebuild = $urandom_range(3) == 0;
-    idx_drop = $urandom_range(7) == 0;
-    prb_drop = $urandom_range(7) == 0;
-    bf_drops = ($urandom_range(7) == 0) ? 6'($urandom_range(31, 1)) : 6'd0;
+    // at most 2 of the index's 3 errors and 19 of the hash table's 20 go unlogged
+    if ($urandom_range(3) == 0) begin
+      idx_drop_corr   = 2'($urandom_range(2));
+      idx_drop_uncorr = 2'($urandom_range(2 - idx_drop_corr));
+    end
+    if ($urandom_range(3) == 0) begin
+      prb_drop_corr   = 5'($urandom_range(19));
+      prb_drop_uncorr = 5'($urandom_range(19 - prb_drop_corr));
+    end
+    bf_drops = ($urandom_range(7) == 0) ? 6'($urandom_range(63, 1)) : 6'd0;
     if (with_errors) begin
       for (int k = 0; k < 4; k++) begin
         err_valid[k] = $urandom_range(5) == 0;
@@ -452,8 +464,13 @@ module tb;
     for (int k = 0; k < 4; k++) begin
       if (err_valid[k] && rec_class(err_rec[k]) >= 0) stat_model[28+rec_class(err_rec[k])]++;
     end
+    stat_model[28] += idx_drop_corr;
+    stat_model[29] += idx_drop_uncorr;
+    stat_model[30] += prb_drop_corr;
+    stat_model[31] += prb_drop_uncorr;
+    stat_model[32] += bf_drops;
     stat_model[34] += st_bypass;
-    stat_model[35] += idx_drop + prb_drop + bf_drops;
+    stat_model[35] += idx_drop_corr + idx_drop_uncorr + prb_drop_corr + prb_drop_uncorr + bf_drops;
     stat_model[36] += st_rebuild;
   endtask
 
@@ -888,6 +905,66 @@ module tb;
     st_queries = 0;
     repeat (3) @(negedge clk);
     rd_expect(A_STAT_FIRST + 12'h18, 32'd252);
+
+    // Errors left out of the log in a cycle: each counts at its own kind and at
+    // 0x18C, and sets its ERR_STATUS bit, beside the one record of its unit.
+    wr(A_STAT_CTRL, 1);
+    for (int i = 0; i < STATS; i++) stat_model[i] = 0;
+    wr(A_ERR_STATUS, 32'hFF);
+    recs[0] = random_rec(0);
+    recs[1] = random_rec(4);
+    recs[2] = random_rec(2);
+    recs[3] = 0;
+    @(negedge clk);
+    err_valid[0] = 1'b1;
+    err_rec[0] = recs[0];
+    err_valid[1] = 1'b1;
+    err_rec[1] = recs[1];
+    err_valid[2] = 1'b1;
+    err_rec[2] = recs[2];
+    idx_drop_corr = 2'd1;
+    idx_drop_uncorr = 2'd1;
+    prb_drop_corr = 5'd12;
+    prb_drop_uncorr = 5'd7;
+    bf_drops = 6'd40;
+    @(negedge clk);
+    idle_events();
+    repeat (4) @(negedge clk);
+    stat_model[28] = 2;
+    stat_model[29] = 1;
+    stat_model[30] = 13;
+    stat_model[31] = 7;
+    stat_model[32] = 41;
+    stat_model[35] = 61;
+    check_stats("after a cycle with unlogged errors");
+    rd_expect(A_ERR_STATUS, 32'h1F);
+    while (dut.csr_log_count != 0) begin
+      rd_expect(A_LOG_WORD1, dut.csr_log_head[63:32]);
+    end
+
+    // the largest counts of one cycle
+    wr(A_ERR_STATUS, 32'hFF);
+    @(negedge clk);
+    err_valid[0] = 1'b1;
+    err_rec[0] = random_rec(1);
+    err_valid[2] = 1'b1;
+    err_rec[2] = random_rec(3);
+    idx_drop_uncorr = 2'd2;
+    prb_drop_uncorr = 5'd19;
+    bf_drops = 6'd63;
+    @(negedge clk);
+    idle_events();
+    repeat (4) @(negedge clk);
+    stat_model[29] += 3;
+    stat_model[31] += 20;
+    stat_model[32] += 63;
+    stat_model[35] += 84;
+    check_stats("after the largest counts of one cycle");
+    rd_expect(A_ERR_STATUS, 32'h1A);
+    while (dut.csr_log_count != 0) begin
+      rd_expect(A_LOG_WORD1, dut.csr_log_head[63:32]);
+    end
+    wr(A_ERR_STATUS, 32'hFF);
 
     // read and write in flight together
     fork

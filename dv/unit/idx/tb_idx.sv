@@ -24,6 +24,7 @@ module tb;
   localparam int LK_ONE_RAM = 2;
   localparam int LK_DIRECT = 3;
   localparam int LK_RANGE = 4;
+  localparam int LK_ENTRY = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -61,7 +62,8 @@ module tb;
   logic [15:0] bad_top16;
   logic err_valid;
   logic [63:0] err_rec;
-  logic err_drop;
+  logic [1:0] err_drop_corr;
+  logic [1:0] err_drop_uncorr;
 
   jl_idx #(
       .IDX_AW(IDX_AW)
@@ -98,7 +100,8 @@ module tb;
       .idx_upd_bad_top16     (bad_top16),
       .idx_err_valid         (err_valid),
       .idx_err_rec           (err_rec),
-      .idx_err_drop          (err_drop)
+      .idx_err_drop_corr     (err_drop_corr),
+      .idx_err_drop_uncorr   (err_drop_uncorr)
   );
 
   // table model, entry data by family and /16
@@ -315,6 +318,12 @@ module tb;
           stage_fam = $urandom_range(3) == 0 ? !lk_range_fam : lk_range_fam;
           stage_e = lk_range_first + $urandom_range(lk_range_count - 1);
         end
+        LK_ENTRY:
+        if ($urandom_range(99) < lk_rate) begin
+          stage_valid = 1;
+          stage_fam = lk_range_fam;
+          stage_e = lk_range_first;
+        end
         LK_DIRECT:
         if (direct_valid) begin
           stage_valid = 1;
@@ -363,23 +372,37 @@ module tb;
     end
   end
 
-  // error records
+  // error records and the counts of errors left out of them
   typedef struct {
     logic [63:0] rec;
-    bit drop;
+    int drop_corr;
+    int drop_uncorr;
   } err_t;
   err_t err_log[$];
-  int drop_count = 0;
+  int drop_corr_count = 0;
+  int drop_uncorr_count = 0;
 
   always @(posedge clk) begin
     if (rst_n && err_valid === 1'b1) begin
       err_t r;
-      r.rec  = err_rec;
-      r.drop = err_drop;
+      r.rec = err_rec;
+      r.drop_corr = err_drop_corr;
+      r.drop_uncorr = err_drop_uncorr;
       err_log.push_back(r);
-      if (err_drop === 1'b1) drop_count++;
+      drop_corr_count += err_drop_corr;
+      drop_uncorr_count += err_drop_uncorr;
     end
-    if (rst_n && err_drop === 1'b1 && err_valid !== 1'b1) fail("drop without a record");
+    if (rst_n && $isunknown({err_drop_corr, err_drop_uncorr})) fail("unlogged counts unknown");
+    else if (rst_n && err_valid !== 1'b1 && {err_drop_corr, err_drop_uncorr} != 4'd0)
+      fail("unlogged errors without a record");
+  end
+
+  // lookups read from one entry
+  int entry_lookups = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_valid === 1'b1 && rd_family == lk_range_fam && rd_top16 == 16'(lk_range_first))
+      entry_lookups++;
   end
 
   // reports for repair, as the engine pops them
@@ -636,11 +659,19 @@ module tb;
     if (err_log.size() != 0) fail("record after repair");
     lk_mode = LK_OFF;
 
-    // a corrected error in every entry of a walk: each one is logged or counted as dropped
+    // A corrected error in every entry of a walk, while lookups read a
+    // corrected IPv6 entry. Every error is either the one record of its cycle
+    // or counted as unlogged, and a cycle can meet three of them.
     begin
       int first = 16'h4400;
       int n = 128;
       int engine_records = 0;
+      int lookup_records = 0;
+      int triples = 0;
+      int per_cycle[4] = '{0, 0, 0, 0};
+      w = mem_read(1, e6);
+      w[5] = ~w[5];
+      mem_write(1, e6, w);
       for (int e = first; e < first + n; e++) begin
         w = mem_read(0, e);
         bitpos = $urandom_range(V4_K - 1);
@@ -648,17 +679,42 @@ module tb;
         mem_write(0, e, w);
       end
       err_log.delete();
-      drop_count = 0;
+      drop_corr_count = 0;
+      drop_uncorr_count = 0;
+      entry_lookups = 0;
+      lk_range_fam = 1;
+      lk_range_first = e6;
+      lk_rate = 100;
+      lk_mode = LK_ENTRY;
       run_op(OP_MOD, 0, first, n, 31, 20'h12345);
-      foreach (err_log[i])
-      if (err_log[i].rec[31:0] == rec_word0(
-              err_log[i].rec[7:0], 0, 1, 1
-          ) && err_log[i].rec[63:32] >= first && err_log[i].rec[63:32] < first + n)
-        engine_records++;
-      $display("walk over %0d corrected entries: %0d records, %0d dropped", n, engine_records,
-               drop_count);
-      if (engine_records + drop_count != n) fail("corrected walk errors lost");
-      if (drop_count == 0) fail("no drop seen with both lanes reporting");
+      drain();
+      foreach (err_log[i]) begin
+        logic [63:0] r = err_log[i].rec;
+        int total = 1 + err_log[i].drop_corr + err_log[i].drop_uncorr;
+        if (r[23:20] != 4'd1) fail($sformatf("record kind %0d, want corrected", r[23:20]));
+        if (err_log[i].drop_uncorr != 0) fail("uncorrectable error counted in a corrected walk");
+        if (total > 3) fail($sformatf("%0d errors in one cycle", total));
+        else per_cycle[total]++;
+        if (r[31:0] == rec_word0(r[7:0], 0, 1, 1) && r[63:32] >= first && r[63:32] < first + n)
+          engine_records++;
+        else if (r[31:0] == rec_word0(r[7:0], 1, 1, 0) && r[63:32] == e6) lookup_records++;
+        else fail($sformatf("stray record %016h", r));
+        if (total == 3) begin
+          triples++;
+          if (err_log[i].drop_corr != 2)
+            fail($sformatf("three errors in a cycle, %0d corrected unlogged, want 2",
+                           err_log[i].drop_corr));
+        end
+      end
+      $display("walk over %0d corrected entries with %0d lookups of %04h: %0d engine and %0d lookup records, %0d unlogged, cycles with 1/2/3 errors %0d/%0d/%0d",
+               n, entry_lookups, e6, engine_records, lookup_records, drop_corr_count,
+               per_cycle[1], per_cycle[2], per_cycle[3]);
+      // each entry read once by the walk, the IPv6 entry once by each lookup
+      if (err_log.size() + drop_corr_count != n + entry_lookups)
+        fail($sformatf("%0d records and %0d unlogged for %0d corrected errors", err_log.size(),
+                       drop_corr_count, n + entry_lookups));
+      if (triples == 0) fail("no cycle with three errors");
+      mem_write(1, e6, ram_word(1, model[1][e6]));
       for (int e = first; e < first + n; e++) mem_write(0, e, ram_word(0, model[0][e]));
       err_log.delete();
     end
@@ -776,11 +832,13 @@ module tb;
   // bad entries met by both lanes in one cycle
   task automatic same_cycle_tests;
     int pair[2] = '{16'h5a02, 16'h5a03};
+    int mixed[2] = '{16'h5b04, 16'h5b05};
     logic [81:0] w;
     drain();
     err_log.delete();
     reports.delete();
-    drop_count = 0;
+    drop_corr_count = 0;
+    drop_uncorr_count = 0;
     foreach (pair[i]) begin
       w = mem_read(0, pair[i]);
       w[4] = ~w[4];
@@ -791,9 +849,11 @@ module tb;
 
     // lane 0 wins the record and the queue, lane 1 loses both
     run_op(OP_INS, 0, pair[0], 2, 15, 20'h2468a);
-    if (drop_count != 1) fail($sformatf("%0d drops for one pair of bad entries", drop_count));
-    if (err_log.size() != 1 || err_log[0].drop !== 1'b1)
-      fail($sformatf("%0d records for one pair of bad entries, want one with drop", err_log.size()));
+    if (err_log.size() != 1)
+      fail($sformatf("%0d records for one pair of bad entries, want one", err_log.size()));
+    else if (err_log[0].drop_uncorr != 1 || err_log[0].drop_corr != 0)
+      fail($sformatf("pair of bad entries: %0d corrected and %0d uncorrectable unlogged, want 0 and 1",
+                     err_log[0].drop_corr, err_log[0].drop_uncorr));
     expect_record("uncorrectable pair", pair[0], rec_word0(8'd0, 0, 2, 1), 0);
     expect_reports("pair walk", '{{1'b0, 16'(pair[0])}});
     check_range(0, pair[0], 2);
@@ -811,6 +871,31 @@ module tb;
     direct_lookup(0, pair[1], 0);
     if (err_log.size() != 0) fail("record after the pair was rewritten");
     expect_no_reports("pair rewritten");
+
+    // A corrected entry on lane 0 beside an uncorrectable one on lane 1: the
+    // corrected one is logged and the other one is counted by its own kind.
+    w = mem_read(0, mixed[0]);
+    w[7] = ~w[7];
+    mem_write(0, mixed[0], w);
+    w = mem_read(0, mixed[1]);
+    w[4] = ~w[4];
+    w[30] = ~w[30];
+    mem_write(0, mixed[1], w);
+    poisoned[key(0, mixed[1])] = 1;
+    drop_corr_count = 0;
+    drop_uncorr_count = 0;
+    run_op(OP_INS, 0, mixed[0], 2, 15, 20'h13579);
+    if (err_log.size() != 1)
+      fail($sformatf("%0d records for a mixed pair, want one", err_log.size()));
+    else if (err_log[0].drop_uncorr != 1 || err_log[0].drop_corr != 0)
+      fail($sformatf("mixed pair: %0d corrected and %0d uncorrectable unlogged, want 0 and 1",
+                     err_log[0].drop_corr, err_log[0].drop_uncorr));
+    expect_record("mixed pair", mixed[0], rec_word0(8'd0, 0, 1, 1), 0);
+    expect_reports("mixed pair", '{{1'b0, 16'(mixed[1])}});
+    check_range(0, mixed[0], 2);
+    mem_write(0, mixed[1], ram_word(0, model[0][mixed[1]]));
+    poisoned.delete(key(0, mixed[1]));
+    err_log.delete();
   endtask
 
   int walk_cycles_idle;

@@ -62,7 +62,8 @@ module tb;
   wire  [   3:0] prb_upd_rerr;
   wire           prb_err_valid;
   wire  [  63:0] prb_err_rec;
-  wire           prb_err_drop;
+  wire  [   4:0] prb_err_drop_corr;
+  wire  [   4:0] prb_err_drop_uncorr;
   wire  [   1:0] prb_stat_probes;
   wire  [   1:0] prb_stat_misses;
 
@@ -105,7 +106,8 @@ module tb;
       .prb_upd_rerr       (prb_upd_rerr),
       .prb_err_valid      (prb_err_valid),
       .prb_err_rec        (prb_err_rec),
-      .prb_err_drop       (prb_err_drop),
+      .prb_err_drop_corr  (prb_err_drop_corr),
+      .prb_err_drop_uncorr(prb_err_drop_uncorr),
       .prb_stat_probes    (prb_stat_probes),
       .prb_stat_misses    (prb_stat_misses)
   );
@@ -777,12 +779,14 @@ module tb;
   int err_engine = 0;
   int err_corr = 0;
   int err_unc = 0;
-  int err_drops = 0;
+  int err_drops_corr = 0;
+  int err_drops_unc = 0;
 
   always @(posedge clk) begin
-    if (rst_n && prb_err_drop) begin
-      err_drops++;
-      if (!prb_err_valid) fail($sformatf("error drop without a logged record"));
+    if (rst_n && (prb_err_drop_corr != 0 || prb_err_drop_uncorr != 0)) begin
+      err_drops_corr += prb_err_drop_corr;
+      err_drops_unc += prb_err_drop_uncorr;
+      if (!prb_err_valid) fail($sformatf("unlogged errors without a logged record"));
     end
     if (rst_n && prb_err_valid) begin
       automatic int b = prb_err_rec[34:32];
@@ -891,6 +895,70 @@ module tb;
     inject(b, w, a, 2);
     exact_lookup("uncorrectable route entry, error result", key, 0, LAT_FIRST + LAT_FALLBACK);
     repair(b, w, a);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // several errors in one cycle: one is logged, and every one is counted at
+  // its kind, logged or not
+
+  int several_cases = 0;
+
+  task automatic expect_counted(string what, int records0, int corr0, int unc0, int drop_corr0,
+                                int drop_unc0, int want_corr, int want_unc);
+    int records = err_records - records0;
+    int corr = err_corr - corr0 + err_drops_corr - drop_corr0;
+    int unc = err_unc - unc0 + err_drops_unc - drop_unc0;
+    several_cases++;
+    $display("%s: %0d record, %0d corrected and %0d uncorrectable counted", what, records, corr,
+             unc);
+    if (records != 1) fail($sformatf("%s: %0d records, want 1", what, records));
+    if (corr != want_corr || unc != want_unc)
+      fail($sformatf("%s: %0d corrected and %0d uncorrectable counted, want %0d and %0d", what,
+                     corr, unc, want_corr, want_unc));
+  endtask
+
+  task automatic several_errors_phase();
+    int b, a;
+    int ba, ka, bb, kb;
+    int t;
+    bit [63:0] pfx;
+    bit [71:0] key;
+    int records0, corr0, unc0, drop_corr0, drop_unc0;
+    drain();
+
+    // engine read of a bucket with four bad ways, one of them uncorrectable
+    b = $urandom_range(BANKS - 1);
+    a = $urandom_range(DEPTH - 1);
+    for (int w = 0; w < WAYS; w++) inject(b, w, a, (w == 2) ? 2 : 1);
+    {records0, corr0, unc0, drop_corr0, drop_unc0} =
+        {err_records, err_corr, err_unc, err_drops_corr, err_drops_unc};
+    eng_read(b, a);
+    repeat (4) @(negedge clk);
+    expect_counted("engine read of four bad ways", records0, corr0, unc0, drop_corr0, drop_unc0, 3,
+                   1);
+    for (int w = 0; w < WAYS; w++) repair(b, w, a);
+
+    // one probe over two buckets with all eight entries bad
+    do begin
+      pfx = rand_addr(1);
+      t = $urandom_range(47);
+      key = make_key(1, 17 + t, pfx);
+      buckets(key, ba, ka, bb, kb);
+    end while (ba == bb && ka == kb);
+    for (int w = 0; w < WAYS; w++) begin
+      inject(ba, w, ka, 1);
+      inject(bb, w, kb, (w < 2) ? 2 : 1);
+    end
+    {records0, corr0, unc0, drop_corr0, drop_unc0} =
+        {err_records, err_corr, err_unc, err_drops_corr, err_drops_unc};
+    send_lookup(1, pfx, 48'd1 << t);
+    drain();
+    expect_counted("probe of eight bad entries", records0, corr0, unc0, drop_corr0, drop_unc0, 6,
+                   2);
+    for (int w = 0; w < WAYS; w++) begin
+      repair(ba, w, ka);
+      repair(bb, w, kb);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1044,14 +1112,18 @@ module tb;
     $display("exact latency cases: %0d lookups checked", exact_checked);
     if (exact_checked != exact_cases) fail("an exact latency case gave no result");
 
+    several_errors_phase();
+    if (several_cases != 2) fail("a case of several errors in one cycle did not run");
+
     repeat (10) @(negedge clk);
     $display("results: %0d (match %0d, default %0d, error %0d), longest lookup %0d cycles",
              results, res_kind_count[KIND_MATCH], res_kind_count[KIND_DEFAULT],
              res_kind_count[KIND_ERROR], max_latency);
     $display("credits: %0d returned, %0d expected; probes %0d/%0d; misses %0d/%0d", credit_seen,
              credit_expect, probes_seen, probes_expect, misses_seen, misses_expect);
-    $display("error records: %0d (%0d corrected, %0d uncorrectable, %0d engine), %0d drops",
-             err_records, err_corr, err_unc, err_engine, err_drops);
+    $display(
+        "error records: %0d (%0d corrected, %0d uncorrectable, %0d engine), unlogged %0d corrected and %0d uncorrectable",
+        err_records, err_corr, err_unc, err_engine, err_drops_corr, err_drops_unc);
     if (results != sent) fail($sformatf("%0d lookups sent, %0d results", sent, results));
     if (credit_seen != credit_expect) fail($sformatf("credit mismatch"));
     if (probes_seen != probes_expect) fail($sformatf("probe count mismatch"));
