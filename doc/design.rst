@@ -590,7 +590,19 @@ Timing at the boundaries
 Error records and statistics
    ``*_err_valid`` with a 64-bit ``*_err_rec`` (word 1 in bits 63:32, word 0
    in 31:0, as in interface.rst) carries at most one record per unit per
-   cycle; ``*_err_drop`` pulses for a further error in the same cycle.
+   cycle. The further errors of the same cycle are not logged, and the unit
+   gives their number by kind in the same cycle as the record, from a
+   register, so no wide count reaches ``jl_csr`` late in a cycle. The index
+   gives ``idx_err_drop_corr`` and ``idx_err_drop_uncorr`` (2 bits each,
+   since a cycle has at most three index errors), the hash table gives
+   ``prb_err_drop_corr`` and ``prb_err_drop_uncorr`` (5 bits each, for up to
+   20 entries), and the filter gives ``bf_err_drops``, which are all parity
+   errors. ``jl_csr`` adds each count into its kind's counter (0x170 to
+   0x180) beside the logged records and the sum of all of them into 0x18C,
+   and a nonzero count sets its ERR_STATUS bit as a record would. For
+   example, a walk that reads two entries with corrected errors in the cycle
+   that a lookup meets another one gives one lookup record and
+   ``idx_err_drop_corr`` of 2, so 0x170 grows by 3 and 0x18C by 2.
    ``*_stat_*`` are per-cycle event counts that ``jl_csr`` accumulates.
 
 Filter stage
@@ -833,7 +845,8 @@ leaves the RAM. The answers of its group all test positive, also those
 answered from the held word later, but they raise nothing more. The error
 of the lowest-numbered bank is logged on ``bf_err_valid``, and the other
 errors of the same cycle are counted on ``bf_err_drops`` (6 bits), which
-``jl_csr`` adds into the statistic at 0x18C.
+``jl_csr`` adds into the parity errors at 0x180 and the unlogged errors at
+0x18C.
 
 For repair, each bank has one pending report (word address). A bad read
 fills it when it is empty, and a round-robin pick moves one pending report
