@@ -545,19 +545,21 @@ module jl_prb_err_chk (
 
   a_record_when_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 prb_err_valid == $past(flagged != 20'd0))
-  else $error("record valid %0b for flags %h", prb_err_valid, $past(flagged));
+  else $error("record valid %0b for flags %h", $sampled(prb_err_valid), $past(flagged));
 
   a_corrected_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ##1 prb_err_drop_corr + 5'(logged_corr) == $past(5'($countones(corrected))))
-  else $error("corrected: %0d unlogged and %0b logged, %0d seen", prb_err_drop_corr, logged_corr,
-              $past($countones(corrected)));
+  else
+    $error("corrected: %0d unlogged and %0b logged, %0d seen", $sampled(prb_err_drop_corr),
+           $sampled(logged_corr), $past($countones(corrected)));
 
   a_uncorrectable_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ##1 prb_err_drop_uncorr + 5'(logged_uncorr) == $past(5'($countones(uncorrectable))))
-  else $error("uncorrectable: %0d unlogged and %0b logged, %0d seen", prb_err_drop_uncorr,
-              logged_uncorr, $past($countones(uncorrectable)));
+  else
+    $error("uncorrectable: %0d unlogged and %0b logged, %0d seen", $sampled(prb_err_drop_uncorr),
+           $sampled(logged_uncorr), $past($countones(uncorrectable)));
 
   c_several :
   cover property (@(posedge clk) disable iff (!rst_n) 6'(prb_err_drop_corr) + 6'(prb_err_drop_uncorr) >= 6'd2);
