@@ -397,6 +397,57 @@ module tb;
       fail("unlogged errors without a record");
   end
 
+  // Errors as the unit detects them, from its ECC decoders, against the next
+  // cycle's record and counts: every one is logged or counted by its kind.
+  int detected_corr_q = 0;
+  int detected_uncorr_q = 0;
+  int cycles_by_errors[4] = '{0, 0, 0, 0};
+  int triple_checked = 0;
+
+  always @(posedge clk) begin
+    int corr;
+    int uncorr;
+    int logged_corr;
+    int logged_uncorr;
+    if (rst_n && detected_corr_q + detected_uncorr_q > 0) begin
+      logged_corr = (err_valid === 1'b1 && err_rec[23:20] == 4'd1);
+      logged_uncorr = (err_valid === 1'b1 && err_rec[23:20] == 4'd2);
+      if (err_valid !== 1'b1) fail("errors detected without a record");
+      if (err_drop_corr + logged_corr != detected_corr_q ||
+          err_drop_uncorr + logged_uncorr != detected_uncorr_q)
+        fail($sformatf(
+             "%0d corrected and %0d uncorrectable detected, %0d and %0d counted",
+             detected_corr_q,
+             detected_uncorr_q,
+             err_drop_corr + logged_corr,
+             err_drop_uncorr + logged_uncorr
+             ));
+      cycles_by_errors[detected_corr_q+detected_uncorr_q]++;
+      if (detected_corr_q == 3) begin
+        triple_checked++;
+        if (err_drop_corr != 2 || !logged_corr)
+          fail($sformatf("three corrected errors: %0d unlogged, logged %0d", err_drop_corr,
+                         logged_corr));
+      end
+    end
+    corr = 0;
+    uncorr = 0;
+    if (u_idx.idx_lk_err_3) begin
+      if (u_idx.idx_lk_err_uncorrectable_3) uncorr++;
+      else corr++;
+    end
+    if (u_idx.idx_lane0_err) begin
+      if (u_idx.lane0_err_uncorrectable) uncorr++;
+      else corr++;
+    end
+    if (u_idx.idx_lane1_err) begin
+      if (u_idx.lane1_err_uncorrectable) uncorr++;
+      else corr++;
+    end
+    detected_corr_q   = rst_n ? corr : 0;
+    detected_uncorr_q = rst_n ? uncorr : 0;
+  end
+
   // lookups read from one entry
   int entry_lookups = 0;
 
@@ -667,8 +718,7 @@ module tb;
       int n = 128;
       int engine_records = 0;
       int lookup_records = 0;
-      int triples = 0;
-      int per_cycle[4] = '{0, 0, 0, 0};
+      int triples_before = triple_checked;
       w = mem_read(1, e6);
       w[5] = ~w[5];
       mem_write(1, e6, w);
@@ -690,30 +740,21 @@ module tb;
       drain();
       foreach (err_log[i]) begin
         logic [63:0] r = err_log[i].rec;
-        int total = 1 + err_log[i].drop_corr + err_log[i].drop_uncorr;
         if (r[23:20] != 4'd1) fail($sformatf("record kind %0d, want corrected", r[23:20]));
         if (err_log[i].drop_uncorr != 0) fail("uncorrectable error counted in a corrected walk");
-        if (total > 3) fail($sformatf("%0d errors in one cycle", total));
-        else per_cycle[total]++;
         if (r[31:0] == rec_word0(r[7:0], 0, 1, 1) && r[63:32] >= first && r[63:32] < first + n)
           engine_records++;
         else if (r[31:0] == rec_word0(r[7:0], 1, 1, 0) && r[63:32] == e6) lookup_records++;
         else fail($sformatf("stray record %016h", r));
-        if (total == 3) begin
-          triples++;
-          if (err_log[i].drop_corr != 2)
-            fail($sformatf("three errors in a cycle, %0d corrected unlogged, want 2",
-                           err_log[i].drop_corr));
-        end
       end
-      $display("walk over %0d corrected entries with %0d lookups of %04h: %0d engine and %0d lookup records, %0d unlogged, cycles with 1/2/3 errors %0d/%0d/%0d",
+      $display("walk over %0d corrected entries with %0d lookups of %04h: %0d engine and %0d lookup records, %0d unlogged, %0d cycles with three errors",
                n, entry_lookups, e6, engine_records, lookup_records, drop_corr_count,
-               per_cycle[1], per_cycle[2], per_cycle[3]);
+               triple_checked - triples_before);
       // each entry read once by the walk, the IPv6 entry once by each lookup
       if (err_log.size() + drop_corr_count != n + entry_lookups)
         fail($sformatf("%0d records and %0d unlogged for %0d corrected errors", err_log.size(),
                        drop_corr_count, n + entry_lookups));
-      if (triples == 0) fail("no cycle with three errors");
+      if (triple_checked == triples_before) fail("no cycle with three errors");
       mem_write(1, e6, ram_word(1, model[1][e6]));
       for (int e = first; e < first + n; e++) mem_write(0, e, ram_word(0, model[0][e]));
       err_log.delete();
@@ -989,6 +1030,8 @@ module tb;
     check_range(1, 0, ENTRIES);
     if (expect_q.size() != 0) fail("lookups without results");
     $display("lookups checked %0d, held cycles %0d", lookups_checked, held_cycles);
+    $display("cycles with 1, 2 and 3 detected errors: %0d, %0d, %0d", cycles_by_errors[1],
+             cycles_by_errors[2], cycles_by_errors[3]);
     if (lookups_checked < 100000) fail("too few lookups checked");
     if (errors == 0) $display("PASS");
     else $fatal(1, "%0d errors", errors);
