@@ -50,3 +50,10 @@ export IO_PLACER_V = M5 M7
 
 # reset timing
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+
+# jl_bf
+ifeq ($(UNIT),jl_bf)
+# slack of the replay flag to the input buffer stores, which synthesis
+# alone does not meet
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))jl_bf_replay.tcl
+endif
