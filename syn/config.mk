@@ -53,7 +53,19 @@ export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 
 # jl_bf
 ifeq ($(UNIT),jl_bf)
+# The ports are timed against the clock at a register once the tree is
+# built, so the hook takes over the repair of the clock tree step.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))jl_bf_prb_ports.tcl
 # slack of the replay flag to the input buffer stores, which synthesis
 # alone does not meet
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))jl_bf_replay.tcl
+endif
+
+# jl_prb
+ifeq ($(UNIT),jl_prb)
+# Against the ideal clock its 7,000 port bits took 30,000 hold buffers at the
+# clock tree step and still failed, so the ports follow the tree as in jl_bf.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))jl_bf_prb_ports.tcl
 endif
