@@ -2,11 +2,11 @@
 
 # The port delays of jl.sdc count from the ideal clock edge, while the
 # registers of a unit with 25,000 or more sinks see the clock some 600 ps
-# later at WC. Every input then misses hold by about that much, and the
-# repair runs out of buffers. The sending and receiving units hang on the
-# same tree at the top level, so we time the ports against the clock arrival
-# at a register of this unit, the median one at WC, with the delays of jl.sdc
-# unchanged. The setup budgets of the ports stay as they were.
+# later at WC. Every input then misses hold by about that much, the repair
+# runs out of buffers, and input paths get the tree latency as free setup
+# time. The sending and receiving units hang on the same tree at the top
+# level, so we time the ports against the clock arrival at a register of
+# this unit, the median one at WC, with the delays of jl.sdc unchanged.
 
 proc sdc_port_delay {text command side} {
   if {![regexp "$command -$side (\[0-9.\]+) -clock clk" $text -> delay]} {
