@@ -1,8 +1,9 @@
 // Reset of the synthesized netlist from unknown state
 //
 // Every register and RAM output starts as x. The testbench holds rst_n low,
-// releases it, and then checks on every clock that each valid, ready and irq
-// output of jl_top, AXI channels included, is 0 or 1. Inputs stay idle.
+// releases it, and then checks on every clock that each valid, ready, last and
+// irq output of jl_top, on every AXI channel as well, is 0 or 1. Inputs stay
+// idle.
 `timescale 1ns / 1ps
 
 module jl_gate_reset_tb;
