@@ -191,6 +191,7 @@ gate-test: $(GATE_NETLIST)
 	$(GATE_TEST_CMD) > $(GATE_DIR)/t_smoke.log 2>&1 || { tail -20 $(GATE_DIR)/t_smoke.log; exit 1; }
 	tail -3 $(GATE_DIR)/t_smoke.log
 	grep -q 'TEST PASSED' $(GATE_DIR)/t_smoke.log
+	grep -Eq '^gate outputs: [1-9][0-9]* cycles checked, 0 unknown$$' $(GATE_DIR)/t_smoke.log
 
 gate-reset: $(GATE_NETLIST)
 	$(GATE_RESET_CMD) > $(GATE_DIR)/reset.log 2>&1 || { tail -20 $(GATE_DIR)/reset.log; exit 1; }

@@ -101,6 +101,72 @@ module jl_top #(
 
   jl_top_netlist u_netlist (.*);
 
+  // Outputs known from the first reset on. The testbench copies outputs into
+  // two-state variables, where an x reads as 0, so an unknown response bit
+  // would pass its checks. Payloads are checked while their valid is high,
+  // and write data only in the bytes that are strobed.
+  bit reset_seen = 0;
+  longint checked_cycles = 0;
+  int unknown_count = 0;
+
+  task automatic check_known(input bit known, input string name);
+    if (!known) begin
+      unknown_count++;
+      if (unknown_count <= 20) $error("gate output %s is unknown", name);
+    end
+  endtask
+
+  function automatic bit strobed_bytes_known(input logic [255:0] data, input logic [31:0] strobe);
+    for (int i = 0; i < 32; i++) begin
+      if (strobe[i] && $isunknown(data[8*i+:8])) return 0;
+    end
+    return 1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b0) reset_seen = 1;
+    if (reset_seen) begin
+      checked_cycles++;
+
+      // handshakes and interrupt
+      check_known(!$isunknown(s_lkp_tready), "s_lkp_tready");
+      check_known(!$isunknown(m_rsp_tvalid), "m_rsp_tvalid");
+      check_known(!$isunknown(s_cmd_tready), "s_cmd_tready");
+      check_known(!$isunknown(m_sts_tvalid), "m_sts_tvalid");
+      check_known(!$isunknown(s_axil_awready), "s_axil_awready");
+      check_known(!$isunknown(s_axil_wready), "s_axil_wready");
+      check_known(!$isunknown(s_axil_bvalid), "s_axil_bvalid");
+      check_known(!$isunknown(s_axil_arready), "s_axil_arready");
+      check_known(!$isunknown(s_axil_rvalid), "s_axil_rvalid");
+      check_known(!$isunknown(m_axi_awvalid), "m_axi_awvalid");
+      check_known(!$isunknown(m_axi_wvalid), "m_axi_wvalid");
+      check_known(!$isunknown(m_axi_wlast), "m_axi_wlast");
+      check_known(!$isunknown(m_axi_bready), "m_axi_bready");
+      check_known(!$isunknown(m_axi_arvalid), "m_axi_arvalid");
+      check_known(!$isunknown(m_axi_rready), "m_axi_rready");
+      check_known(!$isunknown(irq), "irq");
+
+      // payloads under their valid
+      if (m_rsp_tvalid) check_known(!$isunknown(m_rsp_tdata), "m_rsp_tdata");
+      if (m_sts_tvalid) check_known(!$isunknown(m_sts_tdata), "m_sts_tdata");
+      if (s_axil_bvalid) check_known(!$isunknown(s_axil_bresp), "s_axil_bresp");
+      if (s_axil_rvalid) check_known(!$isunknown({s_axil_rdata, s_axil_rresp}), "s_axil_rdata or rresp");
+      if (m_axi_awvalid)
+        check_known(!$isunknown({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}),
+                    "write address channel");
+      if (m_axi_wvalid) begin
+        check_known(!$isunknown(m_axi_wstrb), "m_axi_wstrb");
+        check_known(strobed_bytes_known(m_axi_wdata, m_axi_wstrb), "strobed m_axi_wdata");
+      end
+      if (m_axi_arvalid)
+        check_known(!$isunknown({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}),
+                    "read address channel");
+    end
+  end
+
+  // read by the make target, so a run without the check does not pass
+  final $display("gate outputs: %0d cycles checked, %0d unknown", checked_cycles, unknown_count);
+
   // names the backdoor elaborates against
   jl_gate_no_idx #(
       .IDX_AW(IDX_AW)
