@@ -195,7 +195,7 @@ module tb;
     int mask_bits = fam ? 48 : 16;
     case (code)
       OP_INS:
-      if (!valid || slen < len) begin
+      if (!valid || slen <= len) begin
         n[0] = 1'b1;
         n[5:1] = len;
         n[25:6] = nh;
@@ -400,6 +400,12 @@ module tb;
       fail($sformatf("%s: reports%s, want%s", what, got, exp));
     end
     reports.delete();
+  endtask
+
+  // A named empty queue is passed, since not every simulator takes {} as an argument.
+  task automatic expect_no_reports(string what);
+    logic [16:0] none[$];
+    expect_reports(what, none);
   endtask
 
   // engine port
@@ -680,7 +686,7 @@ module tb;
     mem_write(0, 16'h2800, w ^ 82'h10);
     direct_lookup(0, 16'h2800, 0);
     mem_write(0, 16'h2800, w);
-    expect_reports("corrected lookup", {});
+    expect_no_reports("corrected lookup");
 
     // repeated lookups of one bad entry take one place
     bad_ready = 1'b0;
@@ -719,7 +725,7 @@ module tb;
     if (op_bad_seen !== 1'b0) fail("CHECK of a corrected entry flagged");
     mem_write(0, 16'h3002, w);
     if (err_log.size() != 0) fail("CHECK logged a record");
-    expect_reports("CHECK", {});
+    expect_no_reports("CHECK");
 
     // WRITE replaces a bad entry whole, quietly
     wmask = {$urandom, $urandom};
@@ -728,10 +734,10 @@ module tb;
     if (model[0][ents[0]] !== {32'd0, wmask[15:0], 20'habcde, 5'd9, 1'b1})
       fail("WRITE model entry");
     if (err_log.size() != 0) fail("WRITE logged a record");
-    expect_reports("WRITE", {});
+    expect_no_reports("WRITE");
     direct_lookup(0, ents[0], 0);
     if (err_log.size() != 0) fail("record after WRITE");
-    expect_reports("lookup after WRITE", {});
+    expect_no_reports("lookup after WRITE");
 
     // IPv6, with the whole mask, under lookups of that RAM
     w = mem_read(1, e6);
@@ -752,7 +758,7 @@ module tb;
     if (model[1][e6] !== {wmask, 26'd0}) fail("WRITE without a short part");
     direct_lookup(1, e6, 0);
     if (err_log.size() != 0) fail("record after the IPv6 WRITE");
-    expect_reports("IPv6 WRITE", {});
+    expect_no_reports("IPv6 WRITE");
 
     // INIT empties the queue
     bad_ready = 1'b0;
@@ -762,9 +768,49 @@ module tb;
     run_op(OP_INIT, 0, 0, 0);
     if (bad_valid !== 1'b0) fail("report survived INIT");
     bad_ready = 1'b1;
-    expect_reports("INIT", {});
+    expect_no_reports("INIT");
     check_range(0, 0, ENTRIES);
     err_log.delete();
+  endtask
+
+  // bad entries met by both lanes in one cycle
+  task automatic same_cycle_tests;
+    int pair[2] = '{16'h5a02, 16'h5a03};
+    logic [81:0] w;
+    drain();
+    err_log.delete();
+    reports.delete();
+    drop_count = 0;
+    foreach (pair[i]) begin
+      w = mem_read(0, pair[i]);
+      w[4] = ~w[4];
+      w[30] = ~w[30];
+      mem_write(0, pair[i], w);
+      poisoned[key(0, pair[i])] = 1;
+    end
+
+    // lane 0 wins the record and the queue, lane 1 loses both
+    run_op(OP_INS, 0, pair[0], 2, 15, 20'h2468a);
+    if (drop_count != 1) fail($sformatf("%0d drops for one pair of bad entries", drop_count));
+    if (err_log.size() != 1 || err_log[0].drop !== 1'b1)
+      fail($sformatf("%0d records for one pair of bad entries, want one with drop", err_log.size()));
+    expect_record("uncorrectable pair", pair[0], rec_word0(8'd0, 0, 2, 1), 0);
+    expect_reports("pair walk", '{{1'b0, 16'(pair[0])}});
+    check_range(0, pair[0], 2);
+
+    // the entry that lost is logged and reported at its next read
+    direct_lookup(0, pair[1], 1);
+    if (err_log.size() != 1) fail($sformatf("%0d records for the lookup after a drop", err_log.size()));
+    expect_record("lookup after a drop", pair[1], rec_word0(8'd0, 0, 2, 0), 0);
+    expect_reports("lookup after a drop", '{{1'b0, 16'(pair[1])}});
+
+    foreach (pair[i]) begin
+      mem_write(0, pair[i], ram_word(0, model[0][pair[i]]));
+      poisoned.delete(key(0, pair[i]));
+    end
+    direct_lookup(0, pair[1], 0);
+    if (err_log.size() != 0) fail("record after the pair was rewritten");
+    expect_no_reports("pair rewritten");
   endtask
 
   int walk_cycles_idle;
@@ -847,6 +893,7 @@ module tb;
 
     error_tests();
     report_tests();
+    same_cycle_tests();
 
     // final contents
     drain();
