@@ -815,22 +815,27 @@ module tb;
     #0.2;
     reset_dut();
 
+    // The coverage build calls only the tests it runs. Every task is copied
+    // into each of its callers in Verilator, and the whole set made this
+    // process too large to compile in time.
     case (name)
+      "t_cmd_status": t_cmd_status();
+      "t_walk_rate": t_walk_rate();
+      "t_cnt_error": t_cnt_error();
+      "t_reset": t_reset();
+      "t_bank_burst": t_bank_burst();
+`ifndef JL_TB_COVERAGE_TESTS
       "t_smoke": t_smoke();
       "t_equal_low_bits": t_equal_low_bits();
-      "t_cmd_status": t_cmd_status();
       "t_churn_long": t_churn_long();
       "t_churn_mixed": t_churn_mixed();
       "t_cross_cmd": t_cross_cmd();
       "t_zero_route": t_zero_route();
-      "t_walk_rate": t_walk_rate();
       "t_short_nested": t_short_nested();
-      "t_cnt_error": t_cnt_error();
-      "t_reset": t_reset();
       "t_random_init": t_random_init();
       "t_regs": t_regs();
       "t_invariants": t_invariants();
-      "t_bank_burst": t_bank_burst();
+`endif
       default: run_extra_test(name, found);
     endcase
     if (!found) $fatal(1, "unknown test %s", name);

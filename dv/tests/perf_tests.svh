@@ -15,19 +15,21 @@
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
   case (name)
-    "t_fmt_check": t_fmt_check();
-    "t_perf_lookup": t_perf_lookup();
-    "t_perf_update": t_perf_update();
-    "t_insert_rate": t_insert_rate();
     "t_insert_fail": t_insert_fail();
     "t_kick_bound": t_kick_bound();
     "t_ecc_double": t_ecc_double();
     "t_parity": t_parity();
-    "t_saturation": t_saturation();
     "t_eq4_bound": t_eq4_bound();
+`ifndef JL_TB_COVERAGE_TESTS
+    "t_fmt_check": t_fmt_check();
+    "t_perf_lookup": t_perf_lookup();
+    "t_perf_update": t_perf_update();
+    "t_insert_rate": t_insert_rate();
+    "t_saturation": t_saturation();
     "t_latency": t_latency();
     "t_follower": t_follower();
     "t_idx_repair": t_idx_repair();
+`endif
     default: found = 0;
   endcase
 endtask
