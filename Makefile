@@ -216,13 +216,12 @@ formal:
 	bash formal/run.sh
 
 # line, branch and cover point coverage in Verilator
-COVERAGE_JOBS ?= 4
-COVERAGE_BUILDS ?= 2
-COVERAGE_RUNS ?= 6
-COVERAGE_PROCESSES ?= 8
+COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_PROCESSES ?= $(JOBS)
 COVERAGE_TIMEOUT ?= 900
 COVERAGE_LINE_BAR := 90
 COVERAGE_BRANCH_BAR := 90
+COVERAGE_TOP_DEFINES := +define+JL_TB_COVERAGE_TESTS
 COVERAGE_VERILATOR_FLAGS := -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --output-split 20000 --output-split-cfuncs 2000
 COVERAGE_CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -230,9 +229,9 @@ COVERAGE_CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 coverage:
 	mkdir -p $(BUILD)/coverage
 	$(PYTHON) scripts/coverage.py --out $(BUILD)/coverage --jobs $(COVERAGE_JOBS) \
-	  --build-parallel $(COVERAGE_BUILDS) --run-parallel $(COVERAGE_RUNS) \
-	  --max-processes $(COVERAGE_PROCESSES) --timeout $(COVERAGE_TIMEOUT) \
+	  --processes $(COVERAGE_PROCESSES) --timeout $(COVERAGE_TIMEOUT) \
 	  --line-bar $(COVERAGE_LINE_BAR) --branch-bar $(COVERAGE_BRANCH_BAR) \
+	  --top-defines '$(COVERAGE_TOP_DEFINES)' \
 	  --verilator-flags '$(COVERAGE_VERILATOR_FLAGS)' --cxx-flags '$(COVERAGE_CXX_FLAGS)'
 
 tool-versions:

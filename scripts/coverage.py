@@ -8,7 +8,6 @@ import re
 import shlex
 import subprocess
 import sys
-import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -17,6 +16,7 @@ EXCLUSIONS = "dv/coverage/exclusions.txt"
 CONFIG = "dv/coverage/verilator.vlt"
 COMPILE_MK = "dv/coverage/verilated.mk"
 COVER_FILES = "rtl/sva/jl_cov_*.sv"
+CHECKER_FILES = "rtl/sva/*.sv"
 TOP_LISTS = ["rtl/jl.f", "rtl/jl_sva.f", "dv/tb/tb.f"]
 MEASURED = re.compile(r"^rtl/[^/]+\.v$")
 
@@ -53,13 +53,14 @@ class Build:
 
 
 class Run:
-    def __init__(self, name, build, plusargs, pass_text):
+    def __init__(self, name, build, plusargs, pass_line):
         self.name = name
         self.build = build
         self.plusargs = plusargs
-        self.pass_text = pass_text
+        self.pass_line = pass_line
         self.result = "NOT RUN"
         self.seconds = 0.0
+        self.data = None
 
 
 def cover_files(lists):
@@ -76,7 +77,7 @@ def cover_files(lists):
     return chosen
 
 
-def collect(path, errors):
+def collect(path, top_defines, errors):
     builds, runs = {}, []
     for number, text in read_lines(path):
         fields = text.split()
@@ -93,7 +94,7 @@ def collect(path, errors):
             plusargs = [a for a in args if not a.startswith("+define+")]
             key = "top " + " ".join(defines)
             name = "top" + "".join("_" + d.split("=")[-1] for d in defines)
-            build = builds.setdefault(key, Build(name, TOP_LISTS, defines))
+            build = builds.setdefault(key, Build(name, TOP_LISTS, defines + top_defines))
             runs.append(Run(f"{test} seed={seed}", build,
                             [f"+TEST={test}", f"+verilator+seed+{seed}"] + plusargs, "TEST PASSED"))
         else:
@@ -125,21 +126,21 @@ def make_run(run, out, timeout):
     folder = os.path.join(out, run.build.name)
     stem = re.sub(r"[^\w.]+", "_", run.name)
     log = os.path.join(folder, f"{stem}.log")
-    data = os.path.join(folder, f"{stem}.dat")
+    data = run.data = os.path.join(folder, f"{stem}.dat")
     open(log, "w").close()
+    if os.path.exists(data):
+        os.remove(data)
     if not run.build.ok:
         run.result = "FAIL(build)"
         return
-    if os.path.exists(data):
-        os.remove(data)
     start = time.monotonic()
     code = sh([os.path.join(folder, "obj", "vtb")] + run.plusargs
               + [f"+verilator+coverage+file+{data}"], log, timeout=timeout)
     run.seconds = time.monotonic() - start
-    text = open(log, errors="replace").read()
+    passed = re.search(rf"^{run.pass_line}$", open(log, errors="replace").read(), re.M)
     if code is None:
         run.result = "TIMEOUT"
-    elif code != 0 or run.pass_text not in text:
+    elif code != 0 or not passed:
         run.result = f"FAIL(exit {code})"
     elif not os.path.isfile(data):
         run.result = "FAIL(no coverage data)"
@@ -188,6 +189,19 @@ def excluded(exclusions, path, numbers):
     return False
 
 
+def declared_covers():
+    """(module, label) of every labelled cover property in rtl/sva/."""
+    declared = set()
+    for path in sorted(glob.glob(CHECKER_FILES)):
+        text = re.sub(r"//[^\n]*", "", open(path).read())
+        modules = [(m.start(), m.group(1)) for m in re.finditer(r"^\s*module\s+(\w+)", text, re.M)]
+        for match in re.finditer(r"\b(\w+)\s*:\s*cover\s+property\b", text):
+            owner = [name for start, name in modules if start < match.start()]
+            if owner:
+                declared.add((owner[-1], match.group(1)))
+    return declared
+
+
 def summarize(merged, exclusions):
     lines, branches, covers = {}, {}, {}
     for fields, count in read_points(merged):
@@ -224,13 +238,11 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--runs", default=RUNS, help="list of runs")
     parser.add_argument("--jobs", type=int, default=4, help="compile jobs per build")
-    parser.add_argument("--build-parallel", type=int, default=2, help="builds at once")
-    parser.add_argument("--run-parallel", type=int, default=4, help="runs at once")
-    parser.add_argument("--max-processes", type=int, default=0,
-                        help="builds and runs at once (default: both limits added)")
+    parser.add_argument("--processes", type=int, default=4, help="builds and runs at once")
     parser.add_argument("--timeout", type=float, required=True, help="seconds per run")
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--cxx-flags", default="")
+    parser.add_argument("--top-defines", default="", help="added to every top-level build")
     parser.add_argument("--line-bar", type=float, required=True)
     parser.add_argument("--branch-bar", type=float, required=True)
     parser.add_argument("--report-only", action="store_true",
@@ -238,7 +250,7 @@ def main():
     args = parser.parse_args()
 
     errors = []
-    builds, runs = collect(args.runs, errors)
+    builds, runs = collect(args.runs, shlex.split(args.top_defines), errors)
     exclusions = read_exclusions(errors)
     os.makedirs(args.out, exist_ok=True)
     start = time.monotonic()
@@ -247,27 +259,21 @@ def main():
         builds, runs = [], []
         errors.append("report only: builds and runs not checked")
 
-    # The top-level builds take longest, so they start first, and the runs of
-    # a build start as soon as it is done, beside the builds still going.
+    # The top-level build is the longest, so it goes first, and the runs of a
+    # build join the queue as soon as it is done, in the order of the list.
     order = sorted(builds, key=lambda b: not b.name.startswith("top"))
-    slots = threading.BoundedSemaphore(args.max_processes or args.build_parallel + args.run_parallel)
-
-    def run_one(run):
-        with slots:
-            make_run(run, args.out, args.timeout)
-
-    with ThreadPoolExecutor(max_workers=args.run_parallel) as run_pool:
+    with ThreadPoolExecutor(max_workers=args.processes) as pool:
         def build_then_run(build):
-            with slots:
-                make_build(build, args.out, args.jobs, args.verilator_flags, args.cxx_flags)
+            make_build(build, args.out, args.jobs, args.verilator_flags, args.cxx_flags)
             print(f"build {build.name}: {'ok' if build.ok else 'FAILED'} in {build.seconds:.0f} s",
                   flush=True)
-            return [run_pool.submit(run_one, run) for run in runs if run.build is build]
+            return [pool.submit(make_run, run, args.out, args.timeout)
+                    for run in runs if run.build is build]
 
-        with ThreadPoolExecutor(max_workers=args.build_parallel) as build_pool:
-            pending = [f for batch in build_pool.map(build_then_run, order) for f in batch]
-        for future in pending:
-            future.result()
+        pending = [pool.submit(build_then_run, build) for build in order]
+        for batch in pending:
+            for future in batch.result():
+                future.result()
     for build in builds:
         if not build.ok:
             errors.append(f"build {build.name} failed ({args.out}/{build.name}/build.log)")
@@ -276,7 +282,10 @@ def main():
         if run.result != "PASS":
             errors.append(f"run {run.name}: {run.result}")
 
-    data = sorted(glob.glob(os.path.join(args.out, "*", "*.dat")))
+    if args.report_only:
+        data = sorted(glob.glob(os.path.join(args.out, "*", "*.dat")))
+    else:
+        data = [run.data for run in runs if run.data and os.path.isfile(run.data)]
     merged = os.path.join(args.out, "merged.dat")
     if os.path.exists(merged):
         os.remove(merged)
@@ -290,7 +299,8 @@ def main():
         lines, branches, covers = summarize(merged, exclusions)
 
     # report
-    report = []
+    report = [f"build {b.name}: {b.seconds:.0f} s" for b in builds]
+    report += [f"run {r.name}: {r.result} in {r.seconds:.0f} s" for r in runs]
     for label, points, bar in (("lines", lines, args.line_bar), ("branches", branches, args.branch_bar)):
         hit, total, value = percent(points)
         if value is None:
@@ -317,12 +327,14 @@ def main():
     for path, (hit, total) in sorted(by_file.items()):
         report.append(f"  {path}: lines {hit}/{total} = {100.0 * hit / total:.1f}%")
     report.append("cover points:")
-    if not covers:
-        errors.append("no cover points in the merged data")
     for name, count in sorted(covers.items()):
         report.append(f"  {name}: {count}")
         if count == 0:
             errors.append(f"cover point never hit: {name}")
+    measured = {(name.split()[0], name.split(".")[-1].split()[-1]) for name in covers}
+    for module, label in sorted(declared_covers() - measured):
+        report.append(f"  {module} {label}: not in any build")
+        errors.append(f"cover point {module} {label} is in no build")
     for item in exclusions:
         if not item["used"]:
             errors.append(f"{item['where']}: exclusion matches no point")
