@@ -29,13 +29,14 @@ def read_lines(path):
                 yield number, text
 
 
-def sh(command, log, cwd=None, timeout=None):
+def sh(command, log, cwd=None, timeout=None, niceness=0):
     with open(log, "a") as out:
         out.write(f"# {' '.join(shlex.quote(c) for c in command)}\n")
         out.flush()
         try:
             return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
-                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
+                                  stdin=subprocess.DEVNULL, timeout=timeout,
+                                  preexec_fn=lambda: os.nice(niceness)).returncode
         except subprocess.TimeoutExpired:
             out.write("TIMEOUT\n")
             return None
@@ -48,6 +49,9 @@ class Build:
         self.name = name
         self.lists = lists
         self.defines = defines
+        # The top-level build and its runs are the critical path, so the
+        # units, which finish long before, yield the processor to them.
+        self.niceness = 0 if name.startswith("top") else 5
         self.ok = False
         self.seconds = 0.0
 
@@ -114,10 +118,11 @@ def make_build(build, out, jobs, verilator_flags, cxx_flags):
                "--coverage-line", "--coverage-user", "--coverage-per-instance",
                "--top-module", "tb", "--Mdir", os.path.join(folder, "obj"), "-o", "vtb",
                "-j", str(jobs)] + shlex.split(verilator_flags) + [CONFIG] + files + build.defines
-    code = sh(command, log)
+    code = sh(command, log, niceness=build.niceness)
     if code == 0:
         code = sh(["make", "-j", str(jobs), "-f", os.path.abspath(COMPILE_MK), "VM_PREFIX=Vtb"]
-                  + shlex.split(cxx_flags), log, cwd=os.path.join(folder, "obj"))
+                  + shlex.split(cxx_flags), log, cwd=os.path.join(folder, "obj"),
+                  niceness=build.niceness)
     build.ok = code == 0
     build.seconds = time.monotonic() - start
 
@@ -135,7 +140,8 @@ def make_run(run, out, timeout):
         return
     start = time.monotonic()
     code = sh([os.path.join(folder, "obj", "vtb")] + run.plusargs
-              + [f"+verilator+coverage+file+{data}"], log, timeout=timeout)
+              + [f"+verilator+coverage+file+{data}"], log, timeout=timeout,
+              niceness=run.build.niceness)
     run.seconds = time.monotonic() - start
     passed = re.search(rf"^{run.pass_line}$", open(log, errors="replace").read(), re.M)
     if code is None:
@@ -278,7 +284,6 @@ def main():
         if not build.ok:
             errors.append(f"build {build.name} failed ({args.out}/{build.name}/build.log)")
     for run in runs:
-        print(f"run {run.name}: {run.result} in {run.seconds:.0f} s")
         if run.result != "PASS":
             errors.append(f"run {run.name}: {run.result}")
 
