@@ -199,27 +199,64 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` in
 Verilator, with assertions on and every bound checker in the build. The
-runs are listed in ``dv/coverage/runs.txt``: every unit testbench but
-``unit/idx``, and top-level tests at reduced table sizes (``JL_TB_HT_BUCKET_AW`` 5,
+runs are listed in ``dv/coverage/runs.txt``: every unit testbench, and ten
+top-level tests at reduced table sizes (``JL_TB_HT_BUCKET_AW`` 5,
 ``JL_TB_BF_WORD_AW`` 5). The sizes change only the depth of the RAMs and the
 width of their addresses, so the lines and branches are those of the full
-block. Each file list, and each set of ``+define+`` values at the top level,
-is built once, and the tests of that build are chosen by plusargs. The
-counts of all runs are merged, and the figures cover the design files
-``rtl/*.v`` only. The checkers in ``rtl/sva/`` and the testbench are not
-instrumented.
+block. Each unit file list is built once, and all top-level runs share one
+build, in which the test is chosen by plusargs. The counts of all runs are
+merged, and the figures cover the design files ``rtl/*.v`` only. The
+checkers in ``rtl/sva/`` and the testbench are not instrumented.
 
 ``scripts/coverage.py`` fails the target when a build or a run fails, when
-lines or branches are below 90%, or when a cover point was never hit. Lines
-and branches that are left out are listed in ``dv/coverage/exclusions.txt``,
-each with its reason, and an entry that matches nothing is an error too.
-The report is ``build/coverage/report.txt``, with the source annotated with
-counts in ``build/coverage/annotated/``.
+lines or branches are below 90%, when a cover point was never hit, and when
+a labelled cover property of ``rtl/sva/`` is missing from the merged counts
+(a cover module that no build took). Lines and branches that are left out
+are listed in ``dv/coverage/exclusions.txt``, each with its reason, and an
+entry that matches nothing is an error too. The report is
+``build/coverage/report.txt``, with the run times, the figures per file and
+every cover point's count, and the source annotated with counts is in
+``build/coverage/annotated/``.
 
-The index unit testbench is left out because it passes an empty queue
-literal (``{}``) as a task argument, which Verilator 5.052 does not
-support. ``jl_idx`` and ``jl_idx_lane`` are then measured by the top-level
-runs only.
+Build
+~~~~~
+
+Verilator copies every task into each of its callers, so the top-level
+testbench's main process, a single coroutine, holds every test with all of
+its helpers unrolled. With every test called it was 61 MB of C++, and its
+compile set the length of the whole target. The coverage build therefore
+defines ``JL_TB_COVERAGE_TESTS``, under which the test dispatch of
+``dv/tb/jl_tb_top.sv`` and ``dv/tests/perf_tests.svh`` calls only the ten
+tests of the coverage runs. The other tests are still compiled but never
+called, so Verilator drops them and the process shrinks to 28 MB. A test
+added to the coverage runs must be moved into that set, or its run stops
+with "unknown test". The simulator's builds do not set the define and are
+unchanged.
+
+The process is compiled without optimisation by
+``dv/coverage/verilated.mk`` (any file over 4 MB takes the flags of the
+cold code), and the rest of the model at ``-O1``. Two other ways of
+speeding up the build were tried and dropped:
+
+* ``-fno-inline-funcs`` cut the whole model from 82 MB to 22 MB of C++, but
+  it also keeps the design's own functions out of line, and Verilator
+  refuses (``IMPURE``) the ones that read module signals, because it cannot
+  order them. Waiving that would put the RTL's scheduling at risk.
+* clang++ 14 at ``-O0`` ran out of memory at 19 GB on the 61 MB file. On
+  the model built with ``-fno-inline-funcs``, which has no large file, it
+  took as much processor time as g++ 12 (192 s against 178 s), so g++
+  stays.
+
+``-O2`` for the model made the runs no faster (25.3 s of processor time
+for ``t_cmd_status`` either way, and 4% less for ``t_kick_bound``), so the
+model stays at ``-O1``.
+
+Builds and runs share one pool of ``COVERAGE_PROCESSES`` slots, and each
+build compiles with ``COVERAGE_JOBS`` jobs. Both default to ``JOBS``, the
+number of cores. The top-level build starts first, and the runs of a build
+start as soon as it is done, in the order of ``runs.txt``. The unit builds
+and runs are started at a lower priority (nice 5) so that they do not slow
+the top-level build, which with ``t_reset`` after it is the critical path.
 
 The testbench's RAM backdoor (``dv/tb/jl_tb_backdoor.sv``) serves every
 access in one process woken by an event. In Verilator each such handshake
@@ -229,85 +266,180 @@ the convergence limit and stopped with ``DIDNOTCONVERGE``. In Verilator
 the access task therefore calls the access function directly, and the
 other simulator keeps the event.
 
-The builds run side by side (``COVERAGE_BUILDS``, ``COVERAGE_JOBS``
-compile jobs each), and the runs of a build start as soon as that build is
-done (``COVERAGE_RUNS``). ``COVERAGE_PROCESSES`` caps the builds and runs
-at once. Verilator compiles the model in pieces (``--output-split``) with low
-optimisation. The testbench's main process is a single coroutine of about
-20 MB of C++, which is compiled without optimisation by
-``dv/coverage/verilated.mk``, since optimising it alone took longer than
-the rest of the build.
-
 Cover points
 ~~~~~~~~~~~~
 
 The cover properties sit in bound modules ``rtl/sva/jl_cov_*.sv``, which
-only the coverage build reads. Cover points inside a generate loop are
-counted per instance (``--coverage-per-instance``), and the line and branch
-counts of the instances of one module are added up.
+only the coverage build reads, and the labelled covers of the checkers in
+``rtl/sva/*_chk.sv`` count too. Cover points inside a generate loop are
+counted per instance (``--coverage-per-instance``), and the counts of the
+instances of one module are added up. The hits are those of the last run
+(see Results), and for a group of points they give the fewest and the most
+of any one point.
 
 .. list-table::
    :header-rows: 1
 
    * - cover point
      - module, signals
+     - hits
    * - status code 0 to 6 returned
      - ``jl_cov_top``: ``m_sts`` handshake and bits 19:16
+     - 1 to 3,860
    * - reset asserted with a port busy, for each of the 14 valid signals
      - ``jl_cov_top``: valid at the last edge before ``rst_n`` is seen low
+     - 1 to 5
    * - a walk takes a held cycle
      - ``jl_cov_top``: ``idx_req_hold_req`` with ``req_idx_rd_valid`` low
+     - 8,192
    * - bank queue full, for each of the 32 banks
-     - ``jl_cov_bf``: all four entries of a bank occupied
+     - ``jl_cov_bf``: the issue side's room count of the bank at 0
+     - 15 to 58
    * - a word read for two or more queries
      - ``jl_cov_bf``: two or more entries of a bank marked read
+     - 538
    * - answers arriving at a full reassembly window
      - ``jl_cov_bf``: window not ready with any bank answer valid
+     - 1,710
    * - a lookup held because the window is full
      - ``jl_cov_bf``: buffer head valid with the window not ready
+     - 4,206
    * - two lookups released in one cycle
      - ``jl_cov_bf``: the pair release of ``jl_bf_reasm``
+     - 61,104
    * - a follower taken
      - ``jl_cov_bf``: a lookup marked as a follower taken by the window
+     - 10,879
    * - a replay pass
      - ``jl_cov_bf``: hashes of a further pass returned by ``jl_req``
+     - 1,084
    * - a spill, and a further pass taken
      - ``jl_cov_bf_issue`` on ``jl_bf_issue``: the last query of a lookup
        moved to the spill register, a continuation taken
+     - 2,593 and 1,084
    * - both probe lanes granted in one cycle
      - ``jl_cov_prb`` on ``jl_prb_arb``
+     - 9,032
    * - a retry loaded, a retry sent back through the pick, an ECC fall-back
      - ``jl_cov_prb_lane`` on ``jl_prb_lane``, per lane
+     - 19,746, 5,097 and 1,719
    * - relocation found at depth 1, 2 and 3
      - ``jl_cov_reloc`` on ``jl_upd_reloc``
+     - 24 to 158
    * - a saturated counter decremented
      - ``jl_cov_cnt`` on ``jl_upd_cnt``
+     - 653
    * - error kinds 1 to 5 reported to the log
      - ``jl_cov_log`` on ``jl_csr_log``
+     - 184 to 782
+   * - a bank reads one word for three queries
+     - ``jl_bf_bank_chk`` (``c_group_three``)
+     - 1
+   * - a bad entry reported, both lanes writing, a report dropped, a held walk
+     - ``jl_idx_chk`` (``c_bad_report``, ``c_both_lanes_write``, ``c_drop``,
+       ``c_hold``)
+     - 13, 50,619, 65 and 8,368
+   * - all slots in flight, a held request, a shared query
+     - ``jl_req_chk`` (``c_full``, ``c_held``, ``c_same``)
+     - 43,301, 8,192 and 2,786
+   * - a fix that ends well, one that fails, a relocation chain
+     - ``jl_upd_chk`` (``c_fix_ok``, ``c_fix_fail``, ``c_reloc_chain``)
+     - 13, 2 and 1,330
 
 Results
 ~~~~~~~
 
-The last ``make coverage`` run, with at most three builds and runs at once
-(``COVERAGE_PROCESSES=3``), measured 1,475 of 1,491 lines (98.9%) and 918
-of 930 branches (98.7%), and every run passed, ``t_kick_bound`` and
-``t_eq4_bound`` included. The target still fails on cover points. No bank
-queue was ever full, in any of the 32 banks, and ``c_drop`` of the index
-checker was not hit, with the index unit testbench left out. Every other
-point was hit, among them reset with each of the 14 valids busy, answers at
-a full reassembly window (1,710 cycles) and the new filter and probe
-points. ``t_bank_burst`` gives each bank two queries per lookup and did not
-fill a queue of four. That run used one /16 with several lookups per /24,
-whose /24 queries share a read. The test now takes one address per /24
-over six /16s, which was run only in the normal simulator, where a
-temporary probe on the queues still saw no full queue. Whether a full queue
-can be reached from the ports is open, and the points stay in the table
-until that is shown either way.
+The last ``make coverage`` ran with ``COVERAGE_JOBS=4`` and
+``COVERAGE_PROCESSES=4`` under ``nice`` on the shared 8-core machine, at a
+load average of 30 to 40 from other work. Every build and every run passed
+except ``t_reset``, which ran into the limit of 900 s of wall time that
+the target then had (it is now 30 minutes, ``COVERAGE_TIMEOUT``). The same
+binary and seed, run again by hand, passed in 443 s. With its counts merged
+with the others (``scripts/coverage.py --report-only``) the figures are:
 
-The whole target took 21.5 minutes on 8 cores with a load average of 10
-to 21 from other work. The top-level build took 15 minutes of that and is
-the critical path, and the top-level runs took 24 to 370 seconds each
-(``t_reset`` the longest). The CI budget is 10 minutes.
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - covered
+     - bar
+   * - lines of ``rtl/*.v``
+     - 1,515 of 1,524 (99.4%)
+     - 90%
+   * - branches of ``rtl/*.v``
+     - 929 of 940 (98.8%)
+     - 90%
+   * - cover points
+     - 86 of 86
+     - all
+
+The processor time of each run, and what no other run reaches, were as
+follows. The tests that add nothing of their own are kept because they
+cost little and none of them is on the critical path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - processor time (s)
+     - reached by this run only
+   * - ``t_reset`` seed 12
+     - 326
+     - the 14 reset-busy points
+   * - ``t_walk_rate`` seed 19
+     - 138
+     - the held walk (``c_walk_held``, ``c_held``), 2 lines, 1 branch
+   * - ``t_insert_fail`` seed 105
+     - 104
+     -
+   * - ``t_cnt_error`` seed 11
+     - 88
+     - status 5
+   * - ``t_eq4_bound`` seed 110
+     - 41
+     - 1 branch
+   * - ``t_ecc_double`` seed 107
+     - 29
+     - status 6
+   * - ``t_parity`` seed 108
+     - 29
+     -
+   * - ``t_bank_burst`` seed 26
+     - 26
+     -
+   * - ``t_cmd_status`` seed 4
+     - 26
+     - status 4
+   * - ``t_kick_bound`` seed 106
+     - 24
+     -
+   * - ``unit/upd``
+     - 51
+     - ``c_saturated_decrement``, ``c_fix_fail``, 19 lines, 31 branches
+   * - ``unit/idx``
+     - 12
+     - ``c_drop``, 7 lines, 2 branches
+   * - ``unit/bf``
+     - 8
+     - ``c_group_three``, 1 branch
+   * - ``unit/prb``
+     - 3
+     - 4 lines, 10 branches
+   * - ``unit/csr``
+     - 0.04
+     - 22 lines, 18 branches
+   * - ``unit/rob``
+     - 1
+     -
+
+The whole target took 38 minutes there, and 2,343 s of processor time. On
+the 8-core CI machine it runs alone after ``make test``, and its length is
+then set by the critical path: the top-level Verilator run (33 s), the
+compile of the main process (125 s when measured alone), the link and
+``t_reset`` (276 to 326 s in the runs so far). That gives about 8 to 9
+minutes against the budget of 10, but the target has not yet been timed
+on an idle machine. The processor times above were taken on the loaded
+machine and are likely to be high.
 
 Mutants
 -------
