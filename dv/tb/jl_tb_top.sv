@@ -777,6 +777,7 @@ module tb;
   `include "t_invariants.svh"
   `include "t_bank_burst.svh"
   `include "perf_tests.svh"
+  `include "t_err_count.svh"
 
   task automatic finish_test(input string name);
     drain();
@@ -824,6 +825,7 @@ module tb;
       "t_cnt_error": t_cnt_error();
       "t_reset": t_reset();
       "t_bank_burst": t_bank_burst();
+      "t_err_count": t_err_count();
 `ifndef JL_TB_COVERAGE_TESTS
       "t_smoke": t_smoke();
       "t_equal_low_bits": t_equal_low_bits();
