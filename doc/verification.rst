@@ -383,6 +383,14 @@ with the others (``scripts/coverage.py --report-only``) the figures are:
      - 86 of 86
      - all
 
+These figures are from the tree before every detected memory error was
+counted by kind (``jl_csr``, ``jl_csr_stats``, ``jl_prb``, ``jl_prb_err``
+and ``jl_idx``), and the target has not been run in full since. The error
+count test that came with that change (``t_err_count``) is not among the
+coverage runs. Called from the coverage build it adds 44 MB of C++ to the
+main process (72 MB in all), which would make the build as slow as before.
+It needs a top-level build of its own, or a smaller form in Verilator.
+
 The processor time of each run, and what no other run reaches, were as
 follows. The tests that add nothing of their own are kept because they
 cost little and none of them is on the critical path.

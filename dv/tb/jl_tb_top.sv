@@ -825,8 +825,8 @@ module tb;
       "t_cnt_error": t_cnt_error();
       "t_reset": t_reset();
       "t_bank_burst": t_bank_burst();
-      "t_err_count": t_err_count();
 `ifndef JL_TB_COVERAGE_TESTS
+      "t_err_count": t_err_count();
       "t_smoke": t_smoke();
       "t_equal_low_bits": t_equal_low_bits();
       "t_churn_long": t_churn_long();
