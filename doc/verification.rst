@@ -53,7 +53,9 @@ Environment
 
 A lookup may overlap a command, so its allowed answers are those of every
 table version from the last status seen before its acceptance to the last
-command accepted before its response. An error response is accepted only in
+command accepted before its response. A lookup that answers with the default next hop may carry
+the register value at its acceptance or any value written while it was in
+flight, because the block reads the register when it forms the response. An error response is accepted only in
 tests that inject uncorrectable errors, and there only where the test
 allows it (the whole test, or the /16s whose index entries it broke).
 
@@ -168,6 +170,40 @@ which takes hours in simulation and is not part of CI. A test named in
    * - t_eq4_bound
      - lookups positive at every length, alone and filling every slot, within
        1,024 cycles
+   * - t_same_route
+     - short sequences of inserts, deletes and modifies of one route with no
+       gap between them (insert then delete, delete then insert, a second
+       insert, modifies of a missing route) at lengths 8 to 64 in both
+       families, with and without a covering and a longer route, under
+       full-rate lookups aimed at the route; then two routes that share a
+       bucket or a filter word, their commands interleaved. With ``+ZERO=1``
+       the /0 of each family is inserted and deleted back to back
+   * - t_ecc_status
+     - the status of insert, delete and modify with a double-bit error beside
+       the installed route, in its own entry, and in bucket A or B of a
+       missing route, and with a single-bit error in bucket A; the hash table
+       unchanged after every refusal, engine records in the log, clear entry
+       with its length and prefix fields set, and the route inserted again
+       after a clear answering with its new next hop
+   * - t_backpressure
+     - the status port held for 20,000 cycles while commands queue up, with
+       lookups at 0.9 per cycle or more and within 1,024 cycles; the
+       response port held as long, with at most 128 lookups waiting; then
+       both ports held at random for 200 to 4,000 cycles at a time. Every
+       answer and status is checked once the ports open
+   * - t_reg_race
+     - default next hops rewritten under lookups, STAT_CTRL cleared under
+       lookups and commands (each counter between the events after the
+       write's response and the events since it was issued), LOOKUP_EN and
+       UPDATE_EN cleared under traffic (no transfer two cycles after the
+       write's response), and the error log popped and ERR_STATUS cleared
+       while an uncorrectable hash entry logs a record every cycle (records
+       popped, left, lost and not logged add up to the errors counted)
+   * - t_walk_ecc
+     - double-bit errors in index entries inside the range of a short-route
+       insert, modify and delete walk, with and without a covering route, and
+       under a long-route insert and delete; afterwards every entry of the
+       range must read clean and equal the entry that the table implies
 
 Run time
 --------

@@ -360,6 +360,7 @@ package jl_tb_pkg;
     bit [63:0] key;
     longint accepted;
     bit [19:0] default_nh;
+    bit [19:0] defaults[$];
     answer_t allowed[$];
     int id;
 
@@ -398,6 +399,12 @@ package jl_tb_pkg;
     bit allow_table_full = 0;
     // {family, /16} where an error response is allowed when allow_error is 0
     bit error_region[bit [16:0]];
+
+    // A default next hop written while lookups are in flight may be the one
+    // in their responses, since the block reads the register when it forms
+    // the response.
+    bit [19:0] default_coming[2];
+    bit default_changing[2];
 
     int errors;
     int max_reports = 20;
@@ -439,6 +446,24 @@ package jl_tb_pkg;
     function void flush();
       inflight.delete();
       pending.delete();
+      default_changing = '{0, 0};
+    endfunction
+
+    // a write of a default next hop register from its first handshake to its response
+    function void default_write_started(bit family, bit [19:0] value);
+      default_coming[family] = value;
+      default_changing[family] = 1;
+      foreach (inflight[i]) if (inflight[i].family == family) inflight[i].defaults.push_back(value);
+    endfunction
+
+    function void default_write_done(bit family);
+      default_changing[family] = 0;
+    endfunction
+
+    function bit default_allowed(jl_lookup_rec rec, bit [19:0] next_hop, bit [19:0] default_now);
+      if (next_hop == rec.default_nh || next_hop == default_now) return 1;
+      foreach (rec.defaults[i]) if (next_hop == rec.defaults[i]) return 1;
+      return 0;
     endfunction
 
     function bit malformed(bit [127:0] data);
@@ -474,6 +499,7 @@ package jl_tb_pkg;
       rec.key = key;
       rec.accepted = cycle;
       rec.default_nh = default_nh;
+      if (default_changing[family]) rec.defaults.push_back(default_coming[family]);
       rec.id = id;
       rec.allow(model.answer(family, key));
 
@@ -587,7 +613,7 @@ package jl_tb_pkg;
         n_error++;
         if (!allow_error && !error_region.exists({rec.family, rec.key[63:48]}))
           fail($sformatf("tag %04h: error response %012h", tag, rsp));
-        if (match || !dflt || length != 0 || (next_hop != rec.default_nh && next_hop != default_now[family]))
+        if (match || !dflt || length != 0 || !default_allowed(rec, next_hop, default_now[family]))
           fail($sformatf("tag %04h: malformed error response %012h", tag, rsp));
         return;
       end
@@ -604,7 +630,7 @@ package jl_tb_pkg;
           if (rec.allowed[i] == make_answer(1, length, next_hop)) ok = 1;
       end else begin
         n_default++;
-        if (length == 0 && (next_hop == rec.default_nh || next_hop == default_now[family]))
+        if (length == 0 && default_allowed(rec, next_hop, default_now[family]))
           foreach (rec.allowed[i]) if (!rec.allowed[i].match) ok = 1;
       end
       if (!ok) fail($sformatf("lookup v%0d key %016h tag %04h: got %s, allowed %s", family ? 6 : 4,

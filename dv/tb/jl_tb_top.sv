@@ -517,9 +517,14 @@ module tb;
     int resets = reset_count;
     int order = csr_order < 0 ? $urandom_range(2) : csr_order;
     bit aw_done = 0, w_done = 0;
+    bit default_write = addr == R_DEFAULT_NH_V4 || addr == R_DEFAULT_NH_V6;
+    bit [31:0] default_value;
     csr_lock.get(1);
     csr_busy = 1;
     resp = 2'b11;
+    default_value = 32'(default_nh[addr == R_DEFAULT_NH_V6]);
+    for (int i = 0; i < 4; i++) if (strb[i]) default_value[i*8+:8] = data[i*8+:8];
+    if (default_write) sb.default_write_started(addr == R_DEFAULT_NH_V6, default_value[19:0]);
     @(posedge clk);
     s_axil_awaddr <= addr;
     s_axil_awprot <= 3'($urandom);
@@ -551,12 +556,8 @@ module tb;
     s_axil_wvalid <= 0;
     s_axil_bready <= 0;
     csr_busy = 0;
-    if (resp == 2'b00 && (addr == R_DEFAULT_NH_V4 || addr == R_DEFAULT_NH_V6)) begin
-      bit family = addr == R_DEFAULT_NH_V6;
-      bit [31:0] value = 32'(default_nh[family]);
-      for (int i = 0; i < 4; i++) if (strb[i]) value[i*8+:8] = data[i*8+:8];
-      default_nh[family] = value[19:0];
-    end
+    if (resp == 2'b00 && default_write) default_nh[addr == R_DEFAULT_NH_V6] = default_value[19:0];
+    if (default_write) sb.default_write_done(addr == R_DEFAULT_NH_V6);
     csr_lock.put(1);
   endtask
 

@@ -11,6 +11,11 @@
 `include "t_latency.svh"
 `include "t_follower.svh"
 `include "t_idx_repair.svh"
+`include "t_same_route.svh"
+`include "t_ecc_status.svh"
+`include "t_backpressure.svh"
+`include "t_reg_race.svh"
+`include "t_walk_ecc.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -28,6 +33,11 @@ task automatic run_extra_test(input string name, output bit found);
     "t_latency": t_latency();
     "t_follower": t_follower();
     "t_idx_repair": t_idx_repair();
+    "t_same_route": t_same_route();
+    "t_ecc_status": t_ecc_status();
+    "t_backpressure": t_backpressure();
+    "t_reg_race": t_reg_race();
+    "t_walk_ecc": t_walk_ecc();
     default: found = 0;
   endcase
 endtask
