@@ -612,7 +612,7 @@ package jl_tb_pkg;
       if (error) begin
         n_error++;
         if (!allow_error && !error_region.exists({rec.family, rec.key[63:48]}))
-          fail($sformatf("tag %04h: error response %012h", tag, rsp));
+          fail($sformatf("tag %04h v%0d key %016h: error response %012h", tag, rec.family ? 6 : 4, rec.key, rsp));
         if (match || !dflt || length != 0 || !default_allowed(rec, next_hop, default_now[family]))
           fail($sformatf("tag %04h: malformed error response %012h", tag, rsp));
         return;

@@ -14,11 +14,14 @@ endtask
 
 // STAT_CTRL cleared under lookups and commands. An event counted in the
 // cycle of the clear may go either way, so each counter must lie between the
-// events after the write's response and the events since it was issued.
+// events after the write's response and the events since it was issued. A
+// command may be counted at any point from its acceptance to its status, so
+// command and status counts are bounded by the commands accepted after the
+// clear and the statuses still to come when it was issued.
 task automatic race_stat_clear(input int rounds);
   for (int round = 0; round < rounds; round++) begin
     longint lookups_before, lookups_after, responses_before, responses_after;
-    int commands_before, commands_after, statuses_before, statuses_after;
+    int commands_after, statuses_before;
     bit [31:0] value, sum;
     int id;
 
@@ -32,13 +35,11 @@ task automatic race_stat_clear(input int rounds);
     repeat ($urandom_range(20, 400)) @(posedge clk);
     lookups_before = lookups_accepted;
     responses_before = responses_seen;
-    commands_before = sb.cmd_accepted;
     statuses_before = sb.status_seen;
     stat_clear();
     lookups_after = lookups_accepted;
     responses_after = responses_seen;
     commands_after = sb.cmd_accepted;
-    statuses_after = sb.status_seen;
     wait fork;
     wait_cmds();
     stop_lookups();
@@ -57,17 +58,17 @@ task automatic race_stat_clear(input int rounds);
       stat_read(offset, value);
       sum += value;
     end
-    if (sum < sb.cmd_accepted - commands_after || sum > sb.cmd_accepted - commands_before)
+    if (sum < sb.cmd_accepted - commands_after || sum > sb.cmd_accepted - statuses_before)
       tb_fail($sformatf("round %0d: %0d commands counted after a clear, expected %0d to %0d", round, sum,
-                        sb.cmd_accepted - commands_after, sb.cmd_accepted - commands_before));
+                        sb.cmd_accepted - commands_after, sb.cmd_accepted - statuses_before));
     sum = 0;
     for (int offset = 'h48; offset <= 'h60; offset += 4) begin
       stat_read(offset, value);
       sum += value;
     end
-    if (sum < sb.status_seen - statuses_after || sum > sb.status_seen - statuses_before)
+    if (sum < sb.status_seen - commands_after || sum > sb.status_seen - statuses_before)
       tb_fail($sformatf("round %0d: %0d statuses counted after a clear, expected %0d to %0d", round, sum,
-                        sb.status_seen - statuses_after, sb.status_seen - statuses_before));
+                        sb.status_seen - commands_after, sb.status_seen - statuses_before));
   end
 endtask
 
@@ -150,13 +151,13 @@ task automatic race_log(input int cycles);
   csr_expect(R_ERR_STATUS, 0, "ERR_STATUS cleared with no error arriving");
 
   // the entry is cleared and the route put back
+  sb.auto_model = 0;
   clear_expect(bank, bucket, way, ST_OK, "log race entry");
   sb.error_region.delete();
   src_pool.delete();
   src_pool_percent = 0;
   src_family = -1;
   rsp_stall_percent = 30;
-  sb.auto_model = 0;
   model.take(route.family, route.length, route.prefix);
   install(route);
   sb.auto_model = 1;

@@ -39,6 +39,13 @@ task automatic walk_check_range(input bit family, input bit [63:0] base, input i
     end
   end
   if (wrong > 4) tb_fail($sformatf("%s: %0d index entries of the range wrong", what, wrong));
+endtask
+
+// Lookups that read a bad entry just before its rewrite may still answer
+// with the error flag, so the regions are dropped only once they are drained.
+task automatic walk_settle(input bit family, input bit [15:0] broken[$]);
+  stop_lookups();
+  drain();
   foreach (broken[i]) sb.error_region.delete({family, broken[i]});
 endtask
 
@@ -100,8 +107,7 @@ task automatic walk_case(input bit family, input bit [63:0] base, input int leng
   else post_cmd(op, family, length, base, random_next_hop(), id);
   wait_cmds();
   walk_check_range(family, base, length, broken, limit, what);
-  stop_lookups();
-  drain();
+  walk_settle(family, broken);
 endtask
 
 // a long route inserted or deleted under a /16 whose entry is bad
@@ -121,13 +127,10 @@ task automatic mask_case(input bit family, input bit [15:0] top, input int limit
   wait_cmds();
   walk_check_range(family, {top, 48'd0}, 16, broken, limit, {what, " insert"});
   idx_break(family, top, word);
-  broken.delete();
-  broken.push_back(top);
   post_cmd(OP_DELETE, family, long_length, prefix, 0, id);
   wait_cmds();
   walk_check_range(family, {top, 48'd0}, 16, broken, limit, {what, " delete"});
-  stop_lookups();
-  drain();
+  walk_settle(family, broken);
 endtask
 
 task automatic t_walk_ecc();
