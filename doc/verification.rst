@@ -198,12 +198,30 @@ which takes hours in simulation and is not part of CI. A test named in
        UPDATE_EN cleared under traffic (no transfer two cycles after the
        write's response), and the error log popped and ERR_STATUS cleared
        while an uncorrectable hash entry logs a record every cycle (records
-       popped, left, lost and not logged add up to the errors counted)
+       popped, left, lost and not logged add up to the errors counted);
+       SEED_ROW 72 to 127 reading 0 and taking a commit with OKAY and no
+       effect
    * - t_walk_ecc
      - double-bit errors in index entries inside the range of a short-route
        insert, modify and delete walk, with and without a covering route, and
        under a long-route insert and delete; afterwards every entry of the
        range must read clean and equal the entry that the table implies
+   * - t_reloc_ecc
+     - an insert that must relocate (the neighbourhood of t_kick_bound) with
+       a double-bit error in a full way of every bucket one move away, in
+       every free way two moves away, or both, under full-rate lookups of
+       every member: OK or TABLE_FULL, a bad entry that held a route never
+       overwritten, every other route still in one of its buckets
+   * - t_parity_meet
+     - one bit of a route cleared in its filter word (bad parity), then an
+       insert or delete of another route in the same word, or the delete of
+       the route itself, under lookups of both: the word must then equal its
+       counter beat and hold the bits of every installed route
+   * - t_write_share
+     - short-route walks under full-rate lookups with WRITE_SHARE 0, 1, 2,
+       3, 16 and 255 and KICK_LIMIT 63: every command completes, and the
+       held cycles (0x128) stay within one in every WRITE_SHARE cycles (2
+       for values below 2) of the command plus two
 
 Run time
 --------

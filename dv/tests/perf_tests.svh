@@ -16,6 +16,9 @@
 `include "t_backpressure.svh"
 `include "t_reg_race.svh"
 `include "t_walk_ecc.svh"
+`include "t_reloc_ecc.svh"
+`include "t_parity_meet.svh"
+`include "t_write_share.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -38,6 +41,9 @@ task automatic run_extra_test(input string name, output bit found);
     "t_backpressure": t_backpressure();
     "t_reg_race": t_reg_race();
     "t_walk_ecc": t_walk_ecc();
+    "t_reloc_ecc": t_reloc_ecc();
+    "t_parity_meet": t_parity_meet();
+    "t_write_share": t_write_share();
     default: found = 0;
   endcase
 endtask

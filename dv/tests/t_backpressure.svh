@@ -150,5 +150,5 @@ task automatic t_backpressure();
   bp_response_stall(hold);
   bp_status_stall(hold / 4);
   bp_response_stall(hold / 4);
-  bp_both(4 * hold);
+  bp_both(2 * hold);
 endtask

@@ -197,7 +197,37 @@ task automatic race_enables(input int rounds);
   end
 endtask
 
+// SEED_ROW past the last row selects nothing: data reads 0 and a commit is
+// ignored with OKAY, leaving every row as it was
+task automatic race_seed_window();
+  jl_tb_fmt_pkg::seed_rows_t seeds = jl_tb_fmt_pkg::seed_default_rows();
+  bit [1:0] resp;
+  int rows[3] = '{72, 100, 127};
+  foreach (rows[i]) begin
+    int row = rows[i];
+    csr_write(R_SEED_ROW, row);
+    csr_expect(R_SEED_DATA0, 0, $sformatf("SEED_DATA0 of row %0d", row));
+    csr_expect(R_SEED_DATA2, 0, $sformatf("SEED_DATA2 of row %0d", row));
+    csr_write(R_SEED_DATA0, 32'hFFFF_FFFF);
+    csr_write(R_SEED_DATA1, 32'hFFFF_FFFF);
+    csr_write_resp(R_SEED_DATA2, 32'h7F_FFFF, 4'hF, resp);
+    if (resp != 0) tb_fail($sformatf("seed commit to row %0d: response %0d, expected OKAY", row, resp));
+    csr_expect(R_SEED_DATA1, 0, $sformatf("SEED_DATA1 of row %0d after a commit", row));
+  end
+  for (int row = 0; row < 72; row++) begin
+    bit [95:0] read_back;
+    csr_write(R_SEED_ROW, row);
+    csr_read(R_SEED_DATA0, read_back[31:0]);
+    csr_read(R_SEED_DATA1, read_back[63:32]);
+    csr_read(R_SEED_DATA2, read_back[95:64]);
+    if (read_back[86:0] !== seeds[row])
+      tb_fail($sformatf("seed row %0d reads %h after commits past the last row", row, read_back[86:0]));
+  end
+  csr_write(R_SEED_ROW, 0);
+endtask
+
 task automatic t_reg_race();
+  race_seed_window();
   init_table(1);
   gen.nest_percent = 50;
   fill_routes(120);
