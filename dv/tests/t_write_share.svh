@@ -8,6 +8,10 @@ task automatic share_walk(input int share, input int op, input bit family, input
   int period = share < 2 ? 2 : share;
   int allowed;
 
+  // every lookup on the index RAM that the walk's even /16s need
+  src_family = family;
+  src_top16_parity = 0;
+  repeat (20) @(posedge clk);
   stat_clear();
   post_cmd(op, family, length, prefix, random_next_hop(), id);
   while (sb.pending.size() == 0 && !status_by_id.exists(id)) @(posedge clk);
@@ -15,6 +19,8 @@ task automatic share_walk(input int share, input int op, input bit family, input
   wait_status(id, status);
   window = cycle - accepted_at;
   stat_read('h28, held);
+  src_family = -1;
+  src_top16_parity = -1;
   allowed = int'(window / period) + 2;
   $display("write share %0d: %s of v%0d /%0d took %0d cycles with intake held %0d of them (at most %0d)", share,
            op == OP_INSERT ? "insert" : op == OP_DELETE ? "delete" : "modify", family ? 6 : 4, length, window, held,
