@@ -222,6 +222,13 @@ which takes hours in simulation and is not part of CI. A test named in
        3, 16 and 255 and KICK_LIMIT 63: every command completes, and the
        held cycles (0x128) stay within one in every WRITE_SHARE cycles (2
        for values below 2) of the command plus two
+   * - t_reset_meet
+     - reset while initialisation zeroes the counter regions, in the middle
+       of an IPv6 /0 walk under lookups, and while the engine rebuilds a bad
+       index entry; a register write presented in the first cycle after each
+       reset (a default next hop, CTRL.INIT, ERR_IRQ_EN) completes and takes
+       effect, nothing is left initialised or flagged, and the table is
+       empty and usable after initialisation
 
 Run time
 --------

@@ -19,6 +19,7 @@
 `include "t_reloc_ecc.svh"
 `include "t_parity_meet.svh"
 `include "t_write_share.svh"
+`include "t_reset_meet.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -44,6 +45,7 @@ task automatic run_extra_test(input string name, output bit found);
     "t_reloc_ecc": t_reloc_ecc();
     "t_parity_meet": t_parity_meet();
     "t_write_share": t_write_share();
+    "t_reset_meet": t_reset_meet();
     default: found = 0;
   endcase
 endtask
