@@ -229,6 +229,13 @@ which takes hours in simulation and is not part of CI. A test named in
        reset (a default next hop, CTRL.INIT, ERR_IRQ_EN) completes and takes
        effect, nothing is left initialised or flagged, and the table is
        empty and usable after initialisation
+   * - t_cover_ecc
+     - a short route deleted under full-rate lookups while the hash-table
+       entry of the route covering it has a double-bit error, in both
+       families: the delete must give OK (the route itself is found
+       cleanly), and every index entry of its range must then hold the
+       covering route or read bad; the covering entry is then cleared and the
+       covering route inserted again
 
 Run time
 --------

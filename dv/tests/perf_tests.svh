@@ -20,6 +20,7 @@
 `include "t_parity_meet.svh"
 `include "t_write_share.svh"
 `include "t_reset_meet.svh"
+`include "t_cover_ecc.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -46,6 +47,7 @@ task automatic run_extra_test(input string name, output bit found);
     "t_parity_meet": t_parity_meet();
     "t_write_share": t_write_share();
     "t_reset_meet": t_reset_meet();
+    "t_cover_ecc": t_cover_ecc();
     default: found = 0;
   endcase
 endtask

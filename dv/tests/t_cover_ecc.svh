@@ -1,0 +1,97 @@
+// a short route deleted while the hash-table entry of the route covering it is uncorrectable
+
+task automatic cover_case(input bit family, input int outer, input int inner);
+  test_route_t covering, route;
+  jl_route aim[$], target;
+  int bank, way, bucket, status, wrong = 0, bad = 0;
+  bit [7:0] code;
+  bit [15:0] first;
+  string name = $sformatf("v%0d /%0d under /%0d", family ? 6 : 4, inner, outer);
+
+  // the covering route and a shorter-than-/16 route under it
+  fresh_route(family, outer, covering);
+  install(covering);
+  route = covering;
+  route.length = inner;
+  route.prefix = (covering.prefix | (random_bits64() & ~length_mask(outer))) & length_mask(inner);
+  if (!family) route.prefix[31:0] = 32'd0;
+  route.next_hop = random_next_hop();
+  install(route);
+  locate(covering, bank, way, bucket);
+  ht_break(bank, way, bucket, 1, code);
+
+  // lookups under the inner route while it is deleted; a non-error answer must be right
+  target = new(family, inner, route.prefix);
+  aim.push_back(target);
+  src_pool = aim;
+  src_pool_percent = 95;
+  src_family = family;
+  start_lookups(0, 0);
+  repeat (50) @(posedge clk);
+  sb.auto_model = 1;
+  send_cmd(OP_DELETE, family, inner, route.prefix, 0, status);
+  sb.auto_model = 0;
+  if (status != ST_OK) begin
+    jl_tb_fmt_pkg::hash_t hash = jl_tb_fmt_pkg::route_hash(family, inner, route.prefix);
+    int found_bank, found_way, found_bucket;
+    bit found;
+    bit beside = (bank == jl_tb_fmt_pkg::ht_bank_a(hash) && bucket == jl_tb_fmt_pkg::ht_bucket_a(hash, HT_BUCKET_AW)) ||
+                 (bank == jl_tb_fmt_pkg::ht_bank_b(hash) && bucket == jl_tb_fmt_pkg::ht_bucket_b(hash, HT_BUCKET_AW));
+    u_backdoor.ht_locate(family, inner, route.prefix, found, found_bank, found_way, found_bucket);
+    tb_fail($sformatf("%s: delete of a cleanly installed route gave %s, expected OK (bad entry %s its buckets, route %s in the table)",
+                      name, status_name(status), beside ? "in one of" : "outside", found ? "still" : "not"));
+    if (found) model.put(family, inner, route.prefix, route.next_hop);
+  end
+  repeat (500) @(posedge clk);
+  stop_lookups();
+  drain();
+
+  // each index entry of the range holds the covering route or reads bad
+  first = route.prefix[63:48];
+  for (int i = 0; i < (1 << (16 - inner)); i++) begin
+    bit clean, same;
+    string text;
+    idx_state(family, first + 16'(i), clean, same, text);
+    if (!clean) bad++;
+    else if (!same) begin
+      wrong++;
+      if (wrong <= 2) tb_fail($sformatf("%s: /16 %04h after the delete, %s", name, first + 16'(i), text));
+    end
+  end
+  $display("cover ecc: %s, %0d index entries of the range bad, %0d wrong", name, bad, wrong);
+
+  // clear the bad entry and put the covering route back with its next hop
+  clear_expect(bank, bucket, way, ST_OK, {name, " covering entry"});
+  model.take(family, outer, covering.prefix);
+  install(covering);
+  probe_route(covering, 4, 0, {name, " covering route put back"});
+  send_cmd(OP_DELETE, family, outer, covering.prefix, 0, status);
+  if (status == ST_OK) model.take(family, outer, covering.prefix);
+  else tb_fail($sformatf("%s: delete of the covering route gave %s", name, status_name(status)));
+  log_clear();
+endtask
+
+task automatic t_cover_ecc();
+  test_route_t other;
+  init_table(1);
+  for (int i = 0; i < 20; i++) begin
+    bit family = 1'($urandom);
+    install_fresh(family, family ? 40 : 22, other);
+  end
+  wait_cmds();
+  sb.auto_model = 0;
+  sb.allow_error = 1;
+  cover_case(0, 8, 12);
+  cover_case(0, 4, 14);
+  cover_case(1, 8, 13);
+  cover_case(1, 10, 16);
+  sb.allow_error = 0;
+  src_pool.delete();
+  src_pool_percent = 0;
+  src_family = -1;
+  start_lookups(0, 80);
+  repeat (1000) @(posedge clk);
+  stop_lookups();
+  drain();
+  sb.auto_model = 1;
+endtask
