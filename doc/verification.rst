@@ -235,7 +235,10 @@ which takes hours in simulation and is not part of CI. A test named in
        families: the delete must give OK (the route itself is found
        cleanly), and every index entry of its range must then hold the
        covering route or read bad; the covering entry is then cleared and the
-       covering route inserted again
+       covering route inserted again. Then a bad index entry under a covering
+       route whose hash entry is bad must stay bad, with every lookup under
+       it flagged, for three retry periods, and be rebuilt with the covering
+       route once that route is cleared and inserted again
 
 Run time
 --------

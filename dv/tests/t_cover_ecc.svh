@@ -71,6 +71,63 @@ task automatic cover_case(input bit family, input int outer, input int inner);
   log_clear();
 endtask
 
+// An index entry under a covering route whose hash-table entry is bad cannot
+// be rebuilt: it must stay bad, every lookup under it flagged, until the
+// covering entry is cleared and the route inserted again.
+task automatic cover_repair(input bit family, input int outer);
+  test_route_t covering;
+  jl_route aim[$], target;
+  int bank, way, bucket, cycles;
+  bit clean, same;
+  bit [7:0] code;
+  bit [127:0] word;
+  bit [15:0] top;
+  bit [63:0] key;
+  string text, name = $sformatf("v%0d repair under a bad /%0d", family ? 6 : 4, outer);
+
+  fresh_route(family, outer, covering);
+  install(covering);
+  key = covering.prefix | (random_bits64() & ~length_mask(outer));
+  if (!family) key[31:0] = 32'd0;
+  top = key[63:48];
+  locate(covering, bank, way, bucket);
+  ht_break(bank, way, bucket, 1, code);
+  idx_break(family, top, word);
+
+  // lookups under the /16 for three retry periods: the entry stays bad and every answer is flagged
+  sb.allow_error = 0;
+  target = new(family, 16, {top, 48'd0});
+  aim.push_back(target);
+  src_pool = aim;
+  src_pool_percent = 100;
+  src_family = family;
+  start_lookups(20, 0);
+  repeat (3 * REPAIR_RETRY + 500) @(posedge clk);
+  idx_state(family, top, clean, same, text);
+  if (clean) tb_fail($sformatf("%s: /16 %04h rewritten while the covering entry is bad, %s", name, top, text));
+  stop_lookups();
+  drain();
+  begin
+    bit [31:0] errors;
+    stat_read('h14, errors);
+    if (errors == 0) tb_fail($sformatf("%s: no error responses under the bad entry", name));
+  end
+
+  // clear, insert again, and the entry is rebuilt with the covering route
+  clear_expect(bank, bucket, way, ST_OK, {name, " covering entry"});
+  model.take(family, outer, covering.prefix);
+  install(covering);
+  start_lookups(0, 0);
+  wait_clean(family, top, 3 * REPAIR_RETRY + 2000, cycles);
+  stop_lookups();
+  drain();
+  idx_state(family, top, clean, same, text);
+  if (!same) tb_fail($sformatf("%s: /16 %04h after the covering route was put back, %s", name, top, text));
+  sb.error_region.delete();
+  probe_route(covering, 4, 0, {name, " after the repair"});
+  log_clear();
+endtask
+
 task automatic t_cover_ecc();
   test_route_t other;
   init_table(1);
@@ -85,6 +142,9 @@ task automatic t_cover_ecc();
   cover_case(0, 4, 14);
   cover_case(1, 8, 13);
   cover_case(1, 10, 16);
+  stat_clear();
+  cover_repair(0, 8);
+  cover_repair(1, 12);
   sb.allow_error = 0;
   src_pool.delete();
   src_pool_percent = 0;
