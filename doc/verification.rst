@@ -239,6 +239,11 @@ which takes hours in simulation and is not part of CI. A test named in
        route whose hash entry is bad must stay bad, with every lookup under
        it flagged, for three retry periods, and be rebuilt with the covering
        route once that route is cleared and inserted again
+   * - t_probe_pool
+     - lookups at 90% hits under nested routes with PROBE_POOL 0, 1, 47, 48,
+       49, 100, 512 and 2,047, each written with lookups stopped: the value
+       reads back (2,047 as 512), nothing hangs, and every lookup completes
+       within 1,024 cycles with the response port open
 
 Run time
 --------

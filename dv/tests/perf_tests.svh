@@ -21,6 +21,7 @@
 `include "t_write_share.svh"
 `include "t_reset_meet.svh"
 `include "t_cover_ecc.svh"
+`include "t_probe_pool.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -48,6 +49,7 @@ task automatic run_extra_test(input string name, output bit found);
     "t_write_share": t_write_share();
     "t_reset_meet": t_reset_meet();
     "t_cover_ecc": t_cover_ecc();
+    "t_probe_pool": t_probe_pool();
     default: found = 0;
   endcase
 endtask
