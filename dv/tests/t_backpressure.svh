@@ -151,4 +151,5 @@ task automatic t_backpressure();
   bp_status_stall(hold / 4);
   bp_response_stall(hold / 4);
   bp_both(2 * hold);
+  check_invariants("backpressure");
 endtask

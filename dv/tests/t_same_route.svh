@@ -196,6 +196,10 @@ task automatic t_same_route();
     same_pair(family, family ? v6_lengths[3 + round % 5] : v4_lengths[3 + round % 5], 1);
   end
 
+  // counts, filter bits and masks after all of it
+  drain();
+  check_invariants("same route");
+
   // the /0 of each family, each walk of 65,536 entries right behind the other
   if (zero) begin
     src_burst_on = 256;

@@ -56,4 +56,5 @@ task automatic t_write_share();
   end
   csr_write(R_WRITE_SHARE, 16);
   csr_write(R_KICK_LIMIT, 3);
+  check_invariants("write share");
 endtask
