@@ -176,8 +176,9 @@ which takes hours in simulation and is not part of CI. A test named in
        insert, modifies of a missing route) at lengths 8 to 64 in both
        families, with and without a covering and a longer route, under
        full-rate lookups aimed at the route; then two routes that share a
-       bucket or a filter word, their commands interleaved. With ``+ZERO=1``
-       the /0 of each family is inserted and deleted back to back
+       bucket or a filter word, their commands interleaved, and the
+       invariants of t_invariants at the end. With ``+ZERO=1`` the /0 of
+       each family is inserted and deleted back to back
    * - t_ecc_status
      - the status of insert, delete and modify with a double-bit error beside
        the installed route, in its own entry, and in bucket A or B of a
@@ -190,7 +191,8 @@ which takes hours in simulation and is not part of CI. A test named in
        lookups at 0.9 per cycle or more and within 1,024 cycles; the
        response port held as long, with at most 128 lookups waiting; then
        both ports held at random for 200 to 4,000 cycles at a time. Every
-       answer and status is checked once the ports open
+       answer and status is checked once the ports open, and the invariants
+       of t_invariants at the end
    * - t_reg_race
      - default next hops rewritten under lookups, STAT_CTRL cleared under
        lookups and commands (each counter between the events after the
@@ -221,7 +223,8 @@ which takes hours in simulation and is not part of CI. A test named in
      - short-route walks under full-rate lookups with WRITE_SHARE 0, 1, 2,
        3, 16 and 255 and KICK_LIMIT 63: every command completes, and the
        held cycles (0x128) stay within one in every WRITE_SHARE cycles (2
-       for values below 2) of the command plus two
+       for values below 2) of the command plus two, and the invariants of
+       t_invariants hold at the end
    * - t_reset_meet
      - reset while initialisation zeroes the counter regions, in the middle
        of an IPv6 /0 walk under lookups, and while the engine rebuilds a bad

@@ -1,4 +1,4 @@
-// performance, bound and memory error tests
+// performance, bound and memory error tests, and requests that meet on one resource
 
 `include "t_perf_common.svh"
 `include "t_perf.svh"
