@@ -182,7 +182,8 @@ which takes hours in simulation and is not part of CI. A test named in
    * - t_ecc_status
      - the status of insert, delete and modify with a double-bit error beside
        the installed route, in its own entry, and in bucket A or B of a
-       missing route, and with a single-bit error in bucket A; the hash table
+       missing route, and with a single-bit error in the route's own entry or
+       in bucket A; the hash table
        unchanged after every refusal, engine records in the log, clear entry
        with its length and prefix fields set, and the route inserted again
        after a clear answering with its new next hop

@@ -22,6 +22,7 @@
 `include "t_reset_meet.svh"
 `include "t_cover_ecc.svh"
 `include "t_probe_pool.svh"
+`include "t_full_churn.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -50,6 +51,7 @@ task automatic run_extra_test(input string name, output bit found);
     "t_reset_meet": t_reset_meet();
     "t_cover_ecc": t_cover_ecc();
     "t_probe_pool": t_probe_pool();
+    "t_full_churn": t_full_churn();
     default: found = 0;
   endcase
 endtask

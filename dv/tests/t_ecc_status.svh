@@ -131,6 +131,22 @@ task automatic ecc_status_case(input bit family, input int length);
     ecc_command(OP_MODIFY, absent, ST_NOT_FOUND, $sformatf("%s absent after the clear", name));
   end
 
+  // a single-bit error in the route's own entry is corrected, so the route is found
+  install_fresh(family, length, route);
+  locate(route, bank, way, bucket);
+  u_backdoor.ht_flip(bank, way, bucket, $urandom_range(95));
+  route.next_hop = random_next_hop();
+  ecc_command(OP_INSERT, route, ST_EXISTS, {name, " own entry with a single-bit error"});
+  ecc_command(OP_MODIFY, route, ST_OK, {name, " own entry with a single-bit error"});
+  probe_route(route, 2, 0, {name, " modified through a corrected entry"});
+  ecc_command(OP_DELETE, route, ST_OK, {name, " own entry with a single-bit error"});
+  begin
+    int found_bank, found_way, found_bucket;
+    bit found;
+    u_backdoor.ht_locate(family, length, route.prefix, found, found_bank, found_way, found_bucket);
+    if (found) tb_fail($sformatf("%s: route deleted through a corrected entry is still in the table", name));
+  end
+
   // a single-bit error in bucket A corrects and does not stop a command
   fresh_route(family, length, absent);
   hash = jl_tb_fmt_pkg::route_hash(family, length, absent.prefix);
@@ -168,7 +184,7 @@ task automatic t_ecc_status();
   sb.auto_model = 0;
   sb.allow_error = 1;
   for (int family = 0; family < 2; family++)
-    foreach (lengths[family][i]) ecc_status_case(family, lengths[family][i]);
+    for (int i = 0; i < lengths[family].size(); i++) ecc_status_case(family, lengths[family][i]);
 
   // no error left behind: lookups at full rate are all clean and right
   sb.allow_error = 0;

@@ -81,7 +81,7 @@ task automatic t_parity_meet();
   fill_routes(80);
   for (int round = 0; round < 2; round++)
     for (int family = 0; family < 2; family++)
-      foreach (lengths[family][i]) parity_meet_case(family, lengths[family][i]);
+      for (int i = 0; i < lengths[family].size(); i++) parity_meet_case(family, lengths[family][i]);
   src_pool.delete();
   src_pool_percent = 0;
   src_family = -1;

@@ -6,9 +6,11 @@ localparam int SAME_PATTERNS = 8;
 // a route of the given length, under the covering route when there is one
 function automatic jl_route same_pick(bit family, int length, jl_route covering);
   bit [63:0] prefix = random_bits64();
+  jl_route route;
   if (covering != null) prefix = covering.prefix | (prefix & ~length_mask(covering.length));
   if (!family) prefix[31:0] = 32'd0;
-  return new(family, length, prefix, random_next_hop());
+  route = new(family, length, prefix, random_next_hop());
+  return route;
 endfunction
 
 // a second route of the same family and length whose bucket A or filter word
@@ -16,6 +18,7 @@ endfunction
 function automatic jl_route same_neighbour(jl_route route, bit by_filter);
   jl_tb_fmt_pkg::hash_t hash = jl_tb_fmt_pkg::route_hash(route.family, route.length, route.prefix);
   bit [19:0] old;
+  jl_route found;
   for (int tries = 0; tries < 20000; tries++) begin
     bit [63:0] prefix = random_bits64() & length_mask(route.length);
     jl_tb_fmt_pkg::hash_t other;
@@ -26,8 +29,10 @@ function automatic jl_route same_neighbour(jl_route route, bit by_filter);
                      jl_tb_fmt_pkg::bf_word(other, BF_WORD_AW) == jl_tb_fmt_pkg::bf_word(hash, BF_WORD_AW))
                   : (jl_tb_fmt_pkg::ht_bank_a(other) == jl_tb_fmt_pkg::ht_bank_a(hash) &&
                      jl_tb_fmt_pkg::ht_bucket_a(other, HT_BUCKET_AW) ==
-                     jl_tb_fmt_pkg::ht_bucket_a(hash, HT_BUCKET_AW)))
-      return new(route.family, route.length, prefix, random_next_hop());
+                     jl_tb_fmt_pkg::ht_bucket_a(hash, HT_BUCKET_AW))) begin
+      found = new(route.family, route.length, prefix, random_next_hop());
+      return found;
+    end
   end
   return null;
 endfunction
