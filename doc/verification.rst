@@ -249,11 +249,12 @@ which takes hours in simulation and is not part of CI. A test named in
        reads back (2,047 as 512), nothing hangs, and every lookup completes
        within 1,024 cycles with the response port open
    * - t_full_churn
-     - 920 long routes in a hash table of 1,024 entries, then inserts,
-       deletes and modifies under lookups of installed routes, so that most
-       inserts relocate and some may fail with TABLE_FULL; relocations must
-       occur, and the invariants of t_invariants hold at the end, so a failed
-       insert must leave its counters as they were
+     - 1,010 long routes offered to a hash table of 1,024 entries, then
+       inserts, deletes and modifies under lookups of installed routes, so
+       that most inserts relocate and some fail with TABLE_FULL (25 on the
+       test list's seed); relocations must occur, and the invariants of
+       t_invariants hold at the end, so a failed insert must leave its
+       counters as they were
 
 Run time
 --------
