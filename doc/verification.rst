@@ -53,7 +53,9 @@ Environment
 
 A lookup may overlap a command, so its allowed answers are those of every
 table version from the last status seen before its acceptance to the last
-command accepted before its response. An error response is accepted only in
+command accepted before its response. A lookup that answers with the default next hop may carry
+the register value at its acceptance or any value written while it was in
+flight, because the block reads the register when it forms the response. An error response is accepted only in
 tests that inject uncorrectable errors, and there only where the test
 allows it (the whole test, or the /16s whose index entries it broke).
 
@@ -178,6 +180,91 @@ which takes hours in simulation and is not part of CI. A test named in
    * - t_eq4_bound
      - lookups positive at every length, alone and filling every slot, within
        1,024 cycles
+   * - t_same_route
+     - short sequences of inserts, deletes and modifies of one route with no
+       gap between them (insert then delete, delete then insert, a second
+       insert, modifies of a missing route) at lengths 8 to 64 in both
+       families, with and without a covering and a longer route, under
+       full-rate lookups aimed at the route; then two routes that share a
+       bucket or a filter word, their commands interleaved, and the
+       invariants of t_invariants at the end. With ``+ZERO=1`` the /0 of
+       each family is inserted and deleted back to back
+   * - t_ecc_status
+     - the status of insert, delete and modify with a double-bit error beside
+       the installed route, in its own entry, and in bucket A or B of a
+       missing route, and with a single-bit error in the route's own entry or
+       in bucket A; the hash table
+       unchanged after every refusal, engine records in the log, clear entry
+       with its length and prefix fields set, and the route inserted again
+       after a clear answering with its new next hop
+   * - t_backpressure
+     - the status port held for 20,000 cycles while commands queue up, with
+       lookups at 0.9 per cycle or more and within 1,024 cycles; the
+       response port held as long, with at most 128 lookups waiting; then
+       both ports held at random for 200 to 4,000 cycles at a time. Every
+       answer and status is checked once the ports open, and the invariants
+       of t_invariants at the end
+   * - t_reg_race
+     - default next hops rewritten under lookups, STAT_CTRL cleared under
+       lookups and commands (each counter between the events after the
+       write's response and the events since it was issued), LOOKUP_EN and
+       UPDATE_EN cleared under traffic (no transfer two cycles after the
+       write's response), and the error log popped and ERR_STATUS cleared
+       while an uncorrectable hash entry logs a record every cycle (records
+       popped, left, lost and not logged add up to the errors counted);
+       SEED_ROW 72 to 127 reading 0 and taking a commit with OKAY and no
+       effect
+   * - t_walk_ecc
+     - double-bit errors in index entries inside the range of a short-route
+       insert, modify and delete walk, with and without a covering route, and
+       under a long-route insert and delete; afterwards every entry of the
+       range must read clean and equal the entry that the table implies
+   * - t_reloc_ecc
+     - an insert that must relocate (the neighbourhood of t_kick_bound) with
+       a double-bit error in a full way of every bucket one move away, in
+       every free way two moves away, or both, under full-rate lookups of
+       every member: OK or TABLE_FULL, a bad entry that held a route never
+       overwritten, every other route still in one of its buckets
+   * - t_parity_meet
+     - one bit of a route cleared in its filter word (bad parity), then an
+       insert or delete of another route in the same word, or the delete of
+       the route itself, under lookups of both: the word must then equal its
+       counter beat and hold the bits of every installed route
+   * - t_write_share
+     - short-route walks under full-rate lookups with WRITE_SHARE 0, 1, 2,
+       3, 16 and 255 and KICK_LIMIT 63: every command completes, and the
+       held cycles (0x128) stay within one in every WRITE_SHARE cycles (2
+       for values below 2) of the command plus two, and the invariants of
+       t_invariants hold at the end
+   * - t_reset_meet
+     - reset while initialisation zeroes the counter regions, in the middle
+       of an IPv6 /0 walk under lookups, and while the engine rebuilds a bad
+       index entry; a register write presented in the first cycle after each
+       reset (a default next hop, CTRL.INIT, ERR_IRQ_EN) completes and takes
+       effect, nothing is left initialised or flagged, and the table is
+       empty and usable after initialisation
+   * - t_cover_ecc
+     - a short route deleted under full-rate lookups while the hash-table
+       entry of the route covering it has a double-bit error, in both
+       families: the delete must give OK (the route itself is found
+       cleanly), and every index entry of its range must then hold the
+       covering route or read bad; the covering entry is then cleared and the
+       covering route inserted again. Then a bad index entry under a covering
+       route whose hash entry is bad must stay bad, with every lookup under
+       it flagged, for three retry periods, and be rebuilt with the covering
+       route once that route is cleared and inserted again
+   * - t_probe_pool
+     - lookups at 90% hits under nested routes with PROBE_POOL 0, 1, 47, 48,
+       49, 100, 512 and 2,047, each written with lookups stopped: the value
+       reads back (2,047 as 512), nothing hangs, and every lookup completes
+       within 1,024 cycles with the response port open
+   * - t_full_churn
+     - 1,010 long routes offered to a hash table of 1,024 entries, then
+       inserts, deletes and modifies under lookups of installed routes, so
+       that most inserts relocate and some fail with TABLE_FULL (25 on the
+       test list's seed); relocations must occur, and the invariants of
+       t_invariants hold at the end, so a failed insert must leave its
+       counters as they were
 
 Run time
 --------

@@ -1,4 +1,4 @@
-// performance, bound and memory error tests
+// performance, bound and memory error tests, and requests that meet on one resource
 
 `include "t_perf_common.svh"
 `include "t_perf.svh"
@@ -11,6 +11,18 @@
 `include "t_latency.svh"
 `include "t_follower.svh"
 `include "t_idx_repair.svh"
+`include "t_same_route.svh"
+`include "t_ecc_status.svh"
+`include "t_backpressure.svh"
+`include "t_reg_race.svh"
+`include "t_walk_ecc.svh"
+`include "t_reloc_ecc.svh"
+`include "t_parity_meet.svh"
+`include "t_write_share.svh"
+`include "t_reset_meet.svh"
+`include "t_cover_ecc.svh"
+`include "t_probe_pool.svh"
+`include "t_full_churn.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -29,6 +41,18 @@ task automatic run_extra_test(input string name, output bit found);
     "t_latency": t_latency();
     "t_follower": t_follower();
     "t_idx_repair": t_idx_repair();
+    "t_same_route": t_same_route();
+    "t_ecc_status": t_ecc_status();
+    "t_backpressure": t_backpressure();
+    "t_reg_race": t_reg_race();
+    "t_walk_ecc": t_walk_ecc();
+    "t_reloc_ecc": t_reloc_ecc();
+    "t_parity_meet": t_parity_meet();
+    "t_write_share": t_write_share();
+    "t_reset_meet": t_reset_meet();
+    "t_cover_ecc": t_cover_ecc();
+    "t_probe_pool": t_probe_pool();
+    "t_full_churn": t_full_churn();
 `endif
     default: found = 0;
   endcase
