@@ -197,6 +197,28 @@ module jl_bf_bank_formal #(
     end
   end
 
+  // Helper invariants for k-induction, proved with the rest. A tracked
+  // query's harness flags follow its entry, its word stays in the held copy
+  // once it arrived, and the read queries below it bound its wait.
+  logic [2:0] read_below;
+
+  always @(*) begin
+    read_below = 3'd0;
+    for (int i = 0; i < 4; i++) begin
+      if (2'(i) < track_idx_q && dut.bk_read_q[i]) read_below = read_below + 3'd1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started_q && track_q) begin
+      h_read : assert (track_read_q == dut.bk_read_q[track_idx_q]);
+      h_arriving : assert (!track_read_q || track_data_ok_q || dut.bk_rd_b_q);
+      h_held : assert (!track_data_ok_q || (track_read_q && !dut.bk_rd_b_q && dut.bk_held_q == track_data_q));
+      h_wait : assert (!track_read_q || 4'(track_age_q) + 4'(read_below) <= 4'd3);
+      h_fresh : assert (track_read_q || track_age_q == 3'd0);
+    end
+  end
+
   // reachability
   always @(*) begin
     if (rst_n && started_q) begin
