@@ -82,7 +82,8 @@ module jl_upd_chk #(
     input logic [  1:0] upd_settle_q,
 
     input logic [127:0] rob_upd_pending,
-    input logic         upd_reloc_q
+    input logic         upd_reloc_q,
+    input logic [6263:0] csr_seed
 );
 
   localparam OUTSTANDING = 8;
@@ -416,6 +417,145 @@ module jl_upd_chk #(
   c_reloc_chain :
   cover property (@(posedge clk) disable iff (!rst_n)
       upd_prb_req && upd_prb_write && chk_chain_q && upd_state_q == CHK_ST_ENTRY);
+
+  // Relocation engine state. These mirror the helper invariants of the
+  // relocation proof, which hold at every size. The roots have no parent or
+  // way (they read unknown in simulation), so those checks skip depth 0.
+  localparam logic [4:0] REL_READ = 5'd2;
+  localparam logic [4:0] REL_DECODE = 5'd4;
+  localparam logic [4:0] REL_APPEND = 5'd9;
+  localparam logic [4:0] REL_NEXT = 5'd10;
+  localparam logic [4:0] REL_STEP_LOAD = 5'd12;
+  localparam logic [4:0] REL_STEP = 5'd13;
+  localparam logic [4:0] REL_MOVE_READ = 5'd14;
+  localparam logic [4:0] REL_MOVE_WRITE = 5'd15;
+  localparam logic [4:0] REL_EXEC_END = 5'd16;
+  localparam REL_NODES = 170;
+  localparam REL_LOC_W = 3 + HT_BUCKET_AW;
+
+  wire [4:0] rel_state = u_reloc.reloc_state_q;
+  wire [7:0] rel_count = u_reloc.reloc_count_q;
+  wire rel_move = rel_state == REL_STEP || rel_state == REL_MOVE_READ || rel_state == REL_MOVE_WRITE;
+  logic [7:0] chk_move_node_q;
+  logic chk_tree_ok;
+  logic chk_newest_ok;
+
+  always_ff @(posedge clk) begin
+    if (rel_state == REL_STEP_LOAD) chk_move_node_q <= u_reloc.reloc_read_node_q;
+  end
+
+  always_comb begin
+    chk_tree_ok = rel_count < 8'd2 ||
+        (u_reloc.reloc_node_depth_q[0] == 2'd0 && u_reloc.reloc_node_depth_q[1] == 2'd0);
+    for (int n = 2; n < REL_NODES; n++) begin
+      if (8'(n) < rel_count) begin
+        if (u_reloc.reloc_node_parent_q[n] >= 8'(n) || u_reloc.reloc_node_depth_q[n] == 2'd0 ||
+            u_reloc.reloc_node_depth_q[n] > u_reloc.reloc_limit_q)
+          chk_tree_ok = 1'b0;
+      end
+    end
+  end
+
+  // nodes are only appended, so checking the newest keeps them all distinct
+  always_comb begin
+    chk_newest_ok = 1'b1;
+    for (int n = 0; n < REL_NODES; n++) begin
+      if (rel_count >= 8'd2 && 8'(n) < rel_count - 8'd1 &&
+          u_reloc.reloc_node_loc_q[n] == u_reloc.reloc_node_loc_q[rel_count-8'd1])
+        chk_newest_ok = 1'b0;
+    end
+  end
+
+  a_reloc_state_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_state <= REL_EXEC_END);
+  a_reloc_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_reloc.reloc_node_valid_q == ~({REL_NODES{1'b1}} << rel_count));
+  a_reloc_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_tree_ok);
+  a_reloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_newest_ok);
+  a_reloc_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_state >= REL_READ && rel_state <= REL_NEXT |->
+      u_reloc.reloc_cur_loc_q == u_reloc.reloc_node_loc_q[u_reloc.reloc_head_q] &&
+      u_reloc.reloc_cur_depth_q == u_reloc.reloc_node_depth_q[u_reloc.reloc_head_q] &&
+      u_reloc.reloc_port_loc_q == u_reloc.reloc_cur_loc_q);
+  a_reloc_expand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_state >= REL_DECODE && rel_state <= REL_APPEND |-> u_reloc.reloc_cur_depth_q < u_reloc.reloc_limit_q);
+  a_reloc_found_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_reloc.reloc_found |-> u_reloc.reloc_free_node_q < rel_count &&
+      u_reloc.reloc_node_depth_q[u_reloc.reloc_free_node_q] != 2'd0);
+  a_reloc_step_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_state == REL_STEP_LOAD |-> u_reloc.reloc_read_node_q < rel_count);
+  a_reloc_move_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_move |-> chk_move_node_q < rel_count &&
+      u_reloc.reloc_cur_loc_q == u_reloc.reloc_node_loc_q[chk_move_node_q] &&
+      u_reloc.reloc_cur_depth_q == u_reloc.reloc_node_depth_q[chk_move_node_q] &&
+      (u_reloc.reloc_cur_depth_q == 2'd0 ||
+       u_reloc.reloc_cur_way_q == u_reloc.reloc_node_way_q[chk_move_node_q] &&
+       u_reloc.reloc_cur_parent_q == u_reloc.reloc_node_parent_q[chk_move_node_q] &&
+       u_reloc.reloc_read_node_q == u_reloc.reloc_cur_parent_q));
+  a_reloc_move_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_state == REL_MOVE_READ || rel_state == REL_MOVE_WRITE |-> u_reloc.reloc_cur_depth_q != 2'd0);
+  a_reloc_move_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_state == REL_MOVE_READ |->
+      u_reloc.reloc_port_loc_q == u_reloc.reloc_node_loc_q[u_reloc.reloc_cur_parent_q]);
+  a_reloc_move_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_state == REL_MOVE_WRITE && u_reloc.reloc_prb_req |->
+      u_reloc.reloc_port_loc_q == u_reloc.reloc_cur_loc_q && u_reloc.reloc_prb_way == u_reloc.reloc_step_way_q &&
+      u_reloc.reloc_prb_wdata == u_reloc.reloc_bucket_q[u_reloc.reloc_cur_way_q*88+:88]);
+  a_reloc_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rel_state == REL_READ || rel_state == REL_MOVE_READ) && u_reloc.reloc_prb_req && !u_reloc.reloc_prb_write ||
+      rel_state == REL_MOVE_WRITE && u_reloc.reloc_prb_write == u_reloc.reloc_prb_req ||
+      !u_reloc.reloc_prb_req && !u_reloc.reloc_prb_write);
+
+  // Every entry the chain copies is written into one of its own two buckets.
+  // An entry read with an uncorrectable error may decode anywhere, so it is
+  // not checked.
+  wire [87:0] rel_entry = u_reloc.reloc_prb_wdata;
+  wire [64:0] rel_marker = rel_entry[2+:65];
+  logic [6:0] rel_stop;
+  logic [63:0] rel_prefix;
+  logic [86:0] rel_hash;
+
+  always_comb begin
+    rel_stop = 7'd0;
+    for (int i = 64; i >= 0; i--) begin
+      if (rel_marker[i]) rel_stop = 7'(i);
+    end
+    for (int i = 0; i < 64; i++) rel_prefix[i] = rel_marker[i+1] && (7'(i + 1) > rel_stop);
+  end
+
+  jl_h3 #(
+      .KEY_W(72),
+      .OUT_W(87)
+  ) u_rel_hash (
+      .key ({rel_entry[1], 7'd64 - rel_stop, rel_prefix}),
+      .seed(csr_seed),
+      .hash(rel_hash)
+  );
+
+  wire [2:0] rel_offset = (rel_hash[70+:3] == 3'd0) ? 3'd1 : rel_hash[70+:3];
+  wire [REL_LOC_W-1:0] rel_home_a = {rel_hash[53+:3], rel_hash[56+:HT_BUCKET_AW]};
+  wire [REL_LOC_W-1:0] rel_home_b = {rel_hash[53+:3] ^ rel_offset, rel_hash[73+:HT_BUCKET_AW]};
+
+  a_reloc_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_state == REL_MOVE_WRITE && u_reloc.reloc_prb_req && rel_entry[0] &&
+      !u_reloc.reloc_bucket_err_q[u_reloc.reloc_cur_way_q] |->
+      u_reloc.reloc_port_loc_q == rel_home_a || u_reloc.reloc_port_loc_q == rel_home_b);
+  c_reloc_home :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rel_state == REL_MOVE_WRITE && u_reloc.reloc_prb_req && u_reloc.reloc_prb_write && prb_upd_done);
 
 endmodule
 
