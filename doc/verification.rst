@@ -309,6 +309,25 @@ to 21 from other work. The top-level build took 15 minutes of that and is
 the critical path, and the top-level runs took 24 to 370 seconds each
 (``t_reset`` the longest). The CI budget is 10 minutes.
 
+Formal proofs
+-------------
+
+``make formal`` proves properties of the small units at reduced sizes with
+SymbiYosys: ordering, exclusive ownership, nothing lost or duplicated, and
+bounded progress where a unit promises it. Each proof wraps its unit in a
+harness that models its inputs within the unit's contract, and each
+property is also a concurrent assertion in the unit's bound checker, so it
+is checked at full size in every simulation. The proofs, their sizes and
+what each leaves out are listed in ``formal/README.rst``.
+
+All proofs are unbounded (PDR or k-induction) except the filter
+reassembly, which is a bounded check of 12 cycles from reset that is not
+shown to reach every state. The relocation engine's property that every
+moved entry stays in one of its two buckets at every write is proved by
+k-induction with helper invariants. A task that does not finish is a
+failure, and the one slow cover task (an execution of the relocation
+engine from reset) is left out of the full run by name with its reason.
+
 Mutants
 -------
 
@@ -351,5 +370,5 @@ Not yet in place
 ----------------
 
 The full test list is too slow in Verilator for CI and is not part of
-``make coverage``. Formal proofs
-are in ``formal/`` and cover a subset of units (formal/README.rst).
+``make coverage``. Formal proofs cover a subset of units at reduced
+sizes, and the reassembly proof is bounded (``formal/README.rst``).

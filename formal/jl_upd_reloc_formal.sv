@@ -202,8 +202,8 @@ module jl_upd_reloc_formal #(
   // Helper invariants for k-induction, proved with the rest. With 16 buckets
   // the search can visit at most 16 nodes, so node invariants cover the
   // first NODES entries and the count is bounded by the set of visited
-  // buckets. A bound through distinct locations alone would need the
-  // pigeonhole argument, which the solver does not find.
+  // buckets. A bound through distinct locations alone would need a
+  // pigeonhole argument, which SAT-based solvers handle badly.
 `ifdef HELPERS
   localparam NODES = 1 << LOC_W;
   localparam NODE_MAX = 170;
