@@ -23,7 +23,9 @@ if [ $# -gt 0 ]; then
   left_out=()
 else
   # the longest proofs start first
-  files=$( (ls jl_rob.sby jl_upd_reloc.sby jl_prb.sby jl_upd.sby jl_idx.sby 2>/dev/null; ls *.sby) | awk '!seen[$0]++')
+  files=$( (for sby_file in jl_rob.sby jl_upd_reloc.sby jl_prb.sby jl_upd.sby jl_idx.sby; do
+    [ -f "$sby_file" ] && echo "$sby_file"
+  done; ls *.sby) | awk '!seen[$0]++')
 fi
 skipped=0
 
