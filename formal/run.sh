@@ -14,7 +14,7 @@ cd "$here"
 # Tasks left out of the full run, each with the reason printed in its
 # place. Naming the proof on the command line runs them.
 declare -A left_out=(
-  [jl_upd_reloc_home]="undecided: PDR does not finish within the limit (README.rst)"
+  [jl_upd_reloc_cover_exec]="slow: reaching a relocation write from reset takes longer than the limit (README.rst)"
 )
 
 # all proofs, or those named on the command line
@@ -23,7 +23,9 @@ if [ $# -gt 0 ]; then
   left_out=()
 else
   # the longest proofs start first
-  files=$( (ls jl_rob.sby jl_upd_reloc.sby jl_prb.sby jl_upd.sby jl_idx.sby 2>/dev/null; ls *.sby) | awk '!seen[$0]++')
+  files=$( (for sby_file in jl_rob.sby jl_upd_reloc.sby jl_prb.sby jl_upd.sby jl_idx.sby; do
+    [ -f "$sby_file" ] && echo "$sby_file"
+  done; ls *.sby) | awk '!seen[$0]++')
 fi
 skipped=0
 
