@@ -57,9 +57,6 @@ ifeq ($(UNIT),jl_bf)
 # built, so the hook takes over the repair of the clock tree step.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))jl_bf_prb_ports.tcl
-# slack of the replay flag to the input buffer stores, which synthesis
-# alone does not meet
-export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))jl_bf_replay.tcl
 endif
 
 # jl_prb

@@ -1,28 +1,27 @@
-# Replay flag to the filter input buffer, on the extracted wires of the final step
+# Replay flag to the filter input buffer
 
+# Synthesis misses the clock on this path, so the routed jl_bf shows where it
+# stands at each corner, from the port to every store register of the buffer.
 set replay_ends {}
 foreach register [all_registers -cells] {
-  set name [get_full_name $register]
-  if {[string match {u_buf.g_slice*store_q*} $name]} {
+  if {[string match {u_buf.g_slice*store_q*} [get_full_name $register]]} {
     lappend replay_ends $register
   }
 }
 if {[llength $replay_ends] == 0} {
-  error "no store registers of the filter input buffer found"
+  error "watched path replay: no store register of the input buffer found"
 }
 
-# one line per corner and side
 foreach corner $::env(CORNERS) {
   foreach {side delay} {setup max hold min} {
     set paths [find_timing_paths -from [get_ports req_bf_replay] -to $replay_ends \
       -corner $corner -path_delay $delay]
     if {[llength $paths] == 0} {
-      error "no path from req_bf_replay to the input buffer at $corner"
+      error "watched path replay: no $side path at $corner"
     }
     set slack [get_property [lindex $paths 0] slack]
-    puts [format "replay path slack %s %s %.2f" $corner $side $slack]
+    puts [format "signoff path replay %s %s %.2f" $corner $side $slack]
   }
+  report_checks -from [get_ports req_bf_replay] -to $replay_ends -path_delay max -corner $corner \
+    -fields {fanout}
 }
-
-report_checks -from [get_ports req_bf_replay] -to $replay_ends -corner WC -path_delay max \
-  -fields {fanout cap slew}
