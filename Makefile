@@ -133,7 +133,7 @@ pnr-unit: $(PNR_UNIT_DIR)/flow.done
 	$(MAKE) --no-print-directory $(PNR_UNIT_DIR)/lec.done || status=1; \
 	exit $$status
 
-$(PNR_UNIT_DIR)/flow.done: $(PNR_UNIT_DIR)/synth/$(UNIT).v syn/reset_timing.tcl
+$(PNR_UNIT_DIR)/flow.done: $(PNR_UNIT_DIR)/synth/$(UNIT).v syn/reset_timing.tcl syn/port_timing.tcl
 	rm -f $(PNR_UNIT_DIR)/signoff.done $(PNR_UNIT_DIR)/lec.done
 	$(PNR_FLOW_CMD) > $(PNR_UNIT_DIR)/flow.log 2>&1 || { tail -30 $(PNR_UNIT_DIR)/flow.log; exit 1; }
 	touch $@

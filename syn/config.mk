@@ -51,18 +51,11 @@ export IO_PLACER_V = M5 M7
 # reset timing
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 
-# jl_bf
-ifeq ($(UNIT),jl_bf)
-# The ports are timed against the clock at a register once the tree is
-# built, so the hook takes over the repair of the clock tree step.
+# port timing
+# Once the tree is built, the ports are timed against the clock at a register
+# of the unit, because the sending and receiving units hang on the same tree
+# at the top level. The hook then does the repair of the clock tree step.
+# Against the ideal clock, jl_prb's 7,000 port bits took 30,000 hold buffers
+# at that step and still failed.
 export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))jl_bf_prb_ports.tcl
-endif
-
-# jl_prb
-ifeq ($(UNIT),jl_prb)
-# Against the ideal clock its 7,000 port bits took 30,000 hold buffers at the
-# clock tree step and still failed, so the ports follow the tree as in jl_bf.
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))jl_bf_prb_ports.tcl
-endif
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_timing.tcl

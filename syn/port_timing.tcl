@@ -1,7 +1,7 @@
 # Port timing against the clock tree, then the repair of the clock tree step
 
 # The port delays of jl.sdc count from the ideal clock edge, while the
-# registers of a unit with 25,000 or more sinks see the clock some 600 ps
+# registers of a unit see the clock some 300 to 600 ps
 # later at WC. Every input then misses hold by about that much, the repair
 # runs out of buffers, and input paths get the tree latency as free setup
 # time. The sending and receiving units hang on the same tree at the top
