@@ -517,9 +517,14 @@ module tb;
     int resets = reset_count;
     int order = csr_order < 0 ? $urandom_range(2) : csr_order;
     bit aw_done = 0, w_done = 0;
+    bit default_write = addr == R_DEFAULT_NH_V4 || addr == R_DEFAULT_NH_V6;
+    bit [31:0] default_value;
     csr_lock.get(1);
     csr_busy = 1;
     resp = 2'b11;
+    default_value = 32'(default_nh[addr == R_DEFAULT_NH_V6]);
+    for (int i = 0; i < 4; i++) if (strb[i]) default_value[i*8+:8] = data[i*8+:8];
+    if (default_write) sb.default_write_started(addr == R_DEFAULT_NH_V6, default_value[19:0]);
     @(posedge clk);
     s_axil_awaddr <= addr;
     s_axil_awprot <= 3'($urandom);
@@ -551,12 +556,8 @@ module tb;
     s_axil_wvalid <= 0;
     s_axil_bready <= 0;
     csr_busy = 0;
-    if (resp == 2'b00 && (addr == R_DEFAULT_NH_V4 || addr == R_DEFAULT_NH_V6)) begin
-      bit family = addr == R_DEFAULT_NH_V6;
-      bit [31:0] value = 32'(default_nh[family]);
-      for (int i = 0; i < 4; i++) if (strb[i]) value[i*8+:8] = data[i*8+:8];
-      default_nh[family] = value[19:0];
-    end
+    if (resp == 2'b00 && default_write) default_nh[addr == R_DEFAULT_NH_V6] = default_value[19:0];
+    if (default_write) sb.default_write_done(addr == R_DEFAULT_NH_V6);
     csr_lock.put(1);
   endtask
 
@@ -816,23 +817,28 @@ module tb;
     #0.2;
     reset_dut();
 
+    // The coverage build calls only the tests it runs. Every task is copied
+    // into each of its callers in Verilator, and the whole set made this
+    // process too large to compile in time.
     case (name)
+      "t_cmd_status": t_cmd_status();
+      "t_walk_rate": t_walk_rate();
+      "t_cnt_error": t_cnt_error();
+      "t_reset": t_reset();
+      "t_bank_burst": t_bank_burst();
+`ifndef JL_TB_COVERAGE_TESTS
+      "t_err_count": t_err_count();
       "t_smoke": t_smoke();
       "t_equal_low_bits": t_equal_low_bits();
-      "t_cmd_status": t_cmd_status();
       "t_churn_long": t_churn_long();
       "t_churn_mixed": t_churn_mixed();
       "t_cross_cmd": t_cross_cmd();
       "t_zero_route": t_zero_route();
-      "t_walk_rate": t_walk_rate();
       "t_short_nested": t_short_nested();
-      "t_cnt_error": t_cnt_error();
-      "t_reset": t_reset();
       "t_random_init": t_random_init();
       "t_regs": t_regs();
       "t_invariants": t_invariants();
-      "t_bank_burst": t_bank_burst();
-      "t_err_count": t_err_count();
+`endif
       default: run_extra_test(name, found);
     endcase
     if (!found) $fatal(1, "unknown test %s", name);
