@@ -1306,10 +1306,10 @@ paths, and the lane's word register meets the clock by 125 ps. Its worst
 path (-184 ps) runs from a lane's op code register into the row write
 enable and address registers of the IPv6 RAM.
 
-The full-size synthesis (``make synth``) of the whole block gives 502,506
-cells (92,464 registers) and an area of 3.61 mm2 with the RAM macros. The
+The full-size synthesis (``make synth``) of the whole block gives 502,886
+cells (92,486 registers) and an area of 3.61 mm2 with the RAM macros. The
 synthesis tool's estimate of the layout (wires, clock tree and buffers)
-meets the 1,667 ps clock with 36 ps to spare. Its strict report, on ideal
+meets the 1,667 ps clock with 57 ps to spare. Its strict report, on ideal
 clocks with wires by fanout and no buffering, gives these worst slacks per
 unit at the slow corner.
 
@@ -1321,37 +1321,47 @@ unit at the slow corner.
      - worst slack (ps)
      - path
    * - ``jl_req``
-     - 23,368
-     - +97
+     - 22,982
+     - +49
      -
    * - ``jl_idx``
-     - 14,304
-     - +9
+     - 14,120
+     - +117
      -
    * - ``jl_bf``
-     - 193,890
-     - -183
-     - the replay flag of ``jl_req`` to the store enables of the filter
-       input buffer, an unbuffered fanout net
+     - 193,913
+     - -238
+     - the replay flag of ``jl_req`` through the pack logic to the store
+       enables and data of the filter input buffer
    * - ``jl_prb``
-     - 147,221
-     - +16
+     - 147,838
+     - +6
      -
    * - ``jl_rob``
-     - 27,533
-     - +128
+     - 27,670
+     - +165
      -
    * - ``jl_upd``
-     - 61,257
-     - +32
-     -
+     - 61,080
+     - -94
+     - the issue count of the counter memory port to its read count
    * - ``jl_csr``
-     - 34,928
-     - -172
-     - free count of the error log to its saturating overflow count
+     - 35,278
+     - +7
+     -
 
-The cell counts exclude the RAM macros. Neither negative path has been
-confirmed or repaired in a layout.
+The cell counts exclude the RAM macros. The unit layouts (``make pnr``,
+reduced table sizes) settle both negative paths. ``jl_upd`` meets the clock
+at both corners once the flow has sized and buffered it. ``jl_bf`` does
+not: its inputs from ``jl_req`` and ``jl_idx`` (the replay flag, the index
+answer) run through the length mux, the rank prefix counts, the rank
+compares and the hash select of ``jl_bf_pack`` and the bypass of
+``jl_bf_buf`` in about 1,360 ps of cells after the port, against the
+1,167 ps that the port budget of 500 ps leaves. The layout misses by
+251 ps at WC on 11,918 endpoints, and by 41 ps on a second group from the
+bank answer tags to the reassembly release registers. The fix is a
+register stage between the pack logic and the input buffer, which costs a
+cycle of latency and has not been made.
 
 Resets and errors
 -----------------
