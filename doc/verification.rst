@@ -542,9 +542,11 @@ the 8-core CI machine it runs alone after ``make test``, and its length is
 then set by the critical path: the top-level Verilator run (33 s), the
 compile of the main process (125 s when measured alone), the link and
 ``t_reset`` (276 to 326 s in the runs so far). That gives about 8 to 9
-minutes against the budget of 10, but the target has not yet been timed
-on an idle machine. The processor times above were taken on the loaded
-machine and are likely to be high.
+minutes against the budget of 10. In ``.ci/run`` on a clean clone, on the
+same machine with layouts running beside it, the target took 540 s and
+measured 99.4% of lines and 98.8% of branches. It has not been timed on an
+idle machine. The processor times above were taken on the loaded machine
+and are likely to be high.
 
 Formal proofs
 -------------

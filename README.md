@@ -79,27 +79,35 @@ two-choice cuckoo hash table.
 The test command is `make test`. It runs every unit testbench and every
 top-level test of `dv/tests/testlist.txt` and `dv/tests/testlist_perf.txt`
 and ends with a line `N passed, N failed`. `.ci/run` runs `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants`, which took 29
-minutes on a clean clone on an 8-core machine. The other targets are `make perf` (the performance targets at full size,
-about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`,
+which took CIMINUTESTBD minutes on a clean clone on an 8-core machine that
+was also running layouts. The other targets are `make perf` (the
+performance targets at full size, about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
 every unit at reduced table sizes, then `make pnr-report`; one unit with
 `make pnr-unit UNIT=jl_rob`), `make gate-test` and `make gate-reset`
 (gate-level checks of the synthesized block). The tools and the step each
 one runs are described in tools/README.rst.
 
 Coverage (`make coverage`) builds the testbench in Verilator with line,
-branch and user coverage and assertions on, runs every unit testbench and
-the top-level tests of `dv/coverage/runs.txt` at table sizes
-`JL_TB_HT_BUCKET_AW=5` and `JL_TB_BF_WORD_AW=5`, merges the counts and
+branch and user coverage and assertions on. It runs every unit testbench
+and the top-level tests of `dv/coverage/runs.txt` at table sizes
+`JL_TB_HT_BUCKET_AW=5` and `JL_TB_BF_WORD_AW=5`, merges the counts, and
 checks the lines and branches of `rtl/*.v` against 90% and every cover
-point of `rtl/sva/jl_cov_*.sv`. Exclusions with their reasons are in
-`dv/coverage/exclusions.txt`.
+point in `rtl/sva/`. The top-level build defines `JL_TB_COVERAGE_TESTS`,
+under which the testbench calls only the tests of those runs. Exclusions
+with their reasons are in `dv/coverage/exclusions.txt`. The last run
+measured 99.4% of lines (1,521 of 1,530) and 98.8% of branches (929 of
+940), with every cover point hit; `doc/verification.rst` gives each point's
+count.
 
 ## Measured results
 
 Figures at full size come from `make perf` (the list
-`dv/tests/testlist_perf_full.txt`), at a table load of 98.2% (515,075 of
-524,288 generated routes placed) with the length histogram of
+`dv/tests/testlist_perf_full.txt`), run on the revision before the last
+two RTL changes (an insert of a short route now overwrites an index entry of
+its own length, and memory errors are counted by kind), which do not touch
+the lookup path; `make perf` has not been rerun since. The load is 98.2%
+(515,075 of 524,288 generated routes placed) with the length histogram of
 `dv/tests/cases/route_lengths.txt`. Lookups are offered every cycle and
 the response channel is always ready.
 
@@ -119,59 +127,89 @@ the response channel is always ready.
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries | perf (t_insert_fail) |
 
-Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 502,506
-cells (92,464 registers), area 3.61 mm2 including the RAM macros, of which
-the filter stage `jl_bf` is 193,890 cells (budget 200,000). The synthesis
+Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 502,886
+cells (92,486 registers), area 3.61 mm2 including the RAM macros, of which
+the filter stage `jl_bf` is 193,913 cells (budget 200,000). The synthesis
 tool's estimate with wires, clock tree and buffers meets the clock with
-36 ps to spare. The strict report on ideal clocks without buffering does
-not (see the known issues, and doc/design.rst for every unit).
+57 ps to spare. The strict report on ideal clocks without buffering misses
+on two units: `jl_bf` by 238 ps and `jl_upd` by 94 ps (doc/design.rst
+lists every unit).
 
-Layout (`make pnr`, one unit at a time at reduced table sizes, ASAP7, both
-corners at 1,667 ps on extracted wires, the routed netlist proved equal to
-the RTL) has passed for four units. The figures below were taken on an
-earlier revision of the RTL than this one, and `jl_idx` and `jl_csr` have
-changed since for timing.
+Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
+`make pnr-report`): each unit on its own at reduced table sizes
+(`IDX_AW` 10, `BF_WORD_AW` 8, `HT_BUCKET_AW` 8, every RAM from the ASAP7
+fakeram macros), both corners at 1,667 ps on extracted wires, ports at
+500 ps maximum and 50 ps minimum delay timed against the clock at one of
+the unit's registers, the routed netlist proved equal to the RTL. Six units
+pass and `jl_bf` misses setup at WC (see the known issues). The RTL is
+revision a88d5d3; later commits to rtl/ change only a bound checker in
+rtl/sva/, which synthesis does not read.
 
-| unit | cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | result |
-|---|---|---|---|---|---|---|---|
-| jl_req | 40,991 | 231.0 | 23.2 | 468.4 | 16.2 | 0 | pass |
-| jl_idx | 13,528 | 199.2 | 49.3 | 759.5 | 5.6 | 0 | pass |
-| jl_rob | 31,339 | 605.2 | 25.1 | 919.3 | 17.2 | 0 | pass |
-| jl_csr | 50,501 | 385.7 | 41.5 | 581.4 | 18.9 | 0 | pass |
-| jl_upd | 84,279 | 221.9 | 45.8 | 474.6 | 13.4 | 0 | pass, on an older revision before index repair |
-| jl_prb | | | | | | | not finished |
-| jl_bf | | | | | | | not run |
+| unit | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| jl_req | 30,939 | 0 | 4,156 | 47% | 214.2 | 30.9 | 455.0 | 29.3 | 0 | 0 | equivalent | pass |
+| jl_idx | 12,780 | 20 | 8,526 | 41% | 227.2 | 37.9 | 705.3 | 11.3 | 0 | 0 | equivalent | pass |
+| jl_bf | 216,749 | 96 | 62,903 | 42% | -251.5 | 43.0 | 447.4 | 22.1 | 0 | 0 | equivalent | fail (setup at WC) |
+| jl_prb | 155,869 | 96 | 53,689 | 42% | 123.2 | 43.6 | 560.7 | 28.2 | 0 | 0 | equivalent | pass |
+| jl_rob | 30,820 | 0 | 4,238 | 43% | 520.0 | 72.1 | 851.7 | 34.1 | 0 | 0 | equivalent | pass |
+| jl_upd | 63,580 | 0 | 8,019 | 45% | 129.3 | 37.3 | 409.7 | 20.7 | 0 | 0 | equivalent | pass |
+| jl_csr | 47,767 | 0 | 6,829 | 46% | 432.3 | 33.3 | 579.0 | 37.2 | 0 | 0 | equivalent | pass |
 
-The gate-level checks (`make gate-test`, t_smoke on the synthesized block at
-reduced sizes, and `make gate-reset`, every control output known after
-reset from an unknown start) passed on the netlist of the revision before
-the filter and probe rework and have not been run since.
+The gate-level checks of the synthesized block at reduced sizes (455,631
+cells, the index kept at full size because the testbench assumes it) pass
+on the same revision: `make gate-test` runs t_smoke on the netlist with our
+RAM models and finds no unknown value on an output in 300,084 cycles, and
+`make gate-reset` starts the netlist from unknown values and finds all 16
+control outputs known for 200 cycles after reset.
 
 
 ## Known issues
 
-- Layout sign-off is incomplete: `jl_bf` has not been laid out, the
-  routing of `jl_prb` did not finish, `jl_upd` passed only on the revision
-  before index repair, and every passing unit has changed since or was
-  measured before the last RTL changes (table above). The gate-level checks
-  have not been run on this revision. This is not release 1.0.
-- The strict synthesis report (ideal clocks, no buffering) misses the clock
-  on two paths: -183 ps from the replay flag of `jl_req` to the store
-  enables of the filter input buffer (a fanout net), and -172 ps in the
-  error log's saturating overflow count of `jl_csr`. The tool's layout
-  estimate meets the clock, but no layout of the block confirms it.
-- `make coverage` fails and is not in CI. On the revision before the last
-  timing changes it measured 98.9% of lines and 98.7% of branches of
-  `rtl/*.v`, but the 32 "filter bank queue full" cover points and the
-  index's dropped-report cover point were never hit, and the run took 21
-  minutes against a budget of 10. The index unit testbench does not build
-  in Verilator and is left out of the coverage runs.
-- Formal proofs: the relocation property "every moved entry stays in one
-  of its two buckets at every write" is undecided (PDR does not finish
-  within the limit) and is left out of `make formal`, which prints it as
-  left out. The filter bank and reassembly proofs are bounded (depths 20
-  and 12). The proofs start from the reset seed and do not prove liveness.
+- This is not release 1.0, because the layout of the filter stage misses
+  the clock. `jl_bf` routes with no DRC violation, meets hold at both
+  corners and setup at BC, and its routed netlist is equivalent to the RTL,
+  but setup at WC fails by 251 ps on 11,918 endpoints (`make pnr-unit
+  UNIT=jl_bf`, two attempts with layout settings changed between them).
+  The paths start at the replay flag from `jl_req` and the index answer
+  from `jl_idx` and run through about 1,360 ps of pack logic (length mux,
+  rank counts, rank compares, hash select) into the input buffer and the
+  window, against the 1,167 ps that the port budget leaves. A second group,
+  bank answer tags to the reassembly release registers, misses by 41 ps.
+  The full-size strict synthesis report shows the same structure (-238 ps).
+  The fix is a register stage after the pack logic, at a cycle of latency,
+  and it has not been made.
+- The strict synthesis report also misses by 94 ps in `jl_upd` (issue count
+  of the counter memory port to its read count). That unit's layout meets
+  the clock at both corners.
+- The port budgets of the unit layouts are one fixed split (500 ps to each
+  side). The timing between units is not checked by a layout of the whole
+  block, and the port clock is the median register of each unit, which
+  charges the skew within a unit to its port paths.
+- `make coverage` runs ten top-level tests. The newer tests (t_err_count and
+  the tests where commands, errors, register writes, resets and
+  back-pressure meet) are not among them, because adding them to the
+  coverage build makes its C++ too large to compile in the time budget.
+- `t_random_init` with seed 1005 fails and is listed in
+  `dv/tests/known_issues.txt`. The random start leaves the synchronized
+  reset already low, so no falling edge reaches the registers and the
+  simulator clears them only at the first clock edge, where `m_rsp_tvalid`
+  is still high. Silicon clears them as soon as the reset is low, and
+  `make gate-reset` passes from an unknown start. The entry also masks the
+  passing line of the same test with seed 13.
+- Formal proofs: the relocation property "every moved entry stays in one of
+  its two buckets at every write" is proved by k-induction (depth 8) with
+  helper invariants, at 16 buckets and a reduced seed. Its cover of a
+  complete execution from reset does not finish within the limit and is
+  left out of `make formal`, which prints it as left out. The filter bank
+  proof is unbounded (k-induction, depth 4). The reassembly proof is a
+  12-cycle bound from reset and is not shown to reach every state. The
+  proofs start from the reset seed and do not prove liveness.
 - Mutants M001 and M027 are waived with their reasons, not proved.
+- A filter bank queue never holds more than three of its four entries,
+  because the issue side's room count also holds the staged queries and the
+  entry freed a cycle earlier (the checker asserts it). The fourth entry of
+  each bank is unused area. The "queue full" cover points count a room
+  count of 0.
 - The lookup rate with a busy engine (`t_perf_update`) is measured at 98%
   table load, where most inserts end with TABLE_FULL after a relocation
   search, and the engine never needed a held cycle. The held-cycle case is
@@ -188,12 +226,17 @@ the filter and probe rework and have not been run since.
   costs probes but never gives a wrong answer.
 - An index entry whose repair failed waits in a one-entry retry slot. A
   second failed entry is repaired only after it is read again.
-- A full filter bank queue has not been reached by any test, so the path
-  that holds a query in the window for a full bank is not exercised.
+- The unlogged error counts reach the statistics counters a cycle before
+  the logged record, so a read in that cycle can see them out of step.
+- The index unit testbench takes the number of errors detected in each
+  cycle from the unit's own detection signals; only the totals over a walk
+  come from the testbench alone.
 - `jl_upd.v` is 1,184 lines and has not been split.
 - The elaboration check warns that the relocation engine's node-table read
   can pass the end of its 170 entries. The read is guarded by an index
   test in the RTL, so the value is never used, but the warning remains.
 - `jl_req` has no unit testbench. It is tested at the top level and by its
   formal proof.
-
+- Relocation under errors is tested through one construction of a full
+  neighbourhood, and the register races of `t_reg_race` are checked against
+  bounds rather than exact values.
