@@ -80,7 +80,7 @@ The test command is `make test`. It runs every unit testbench and every
 top-level test of `dv/tests/testlist.txt` and `dv/tests/testlist_perf.txt`
 and ends with a line `N passed, N failed`. `.ci/run` runs `make lint`,
 `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`,
-which took CIMINUTESTBD minutes on a clean clone on an 8-core machine that
+which took 44 minutes on a clean clone on an 8-core machine that
 was also running layouts. The other targets are `make perf` (the
 performance targets at full size, about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
 every unit at reduced table sizes, then `make pnr-report`; one unit with
