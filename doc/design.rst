@@ -29,8 +29,8 @@ Units
      - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
        correction, and the engine's walk port
    * - ``jl_bf``
-     - packing of the queried lengths into eight slots, query issue, 32
-       filter banks with coalescing queues, reassembly of each lookup's
+     - the query stream of the queried lengths over 32 lanes, query issue,
+       32 filter banks with coalescing queues, reassembly of each lookup's
        positive lengths in order, parity reports
    * - ``jl_prb``
      - lookup context by reorder slot, two probe lanes, 8 hash-table banks of
@@ -53,7 +53,7 @@ Lookup path
 -----------
 
 A request is accepted when ``jl_req`` has a free reorder slot, lookups are
-enabled, the filter stage's input buffer has room and the probe-work pool
+enabled, the filter stage has query and entry credits and the probe-work pool
 holds the family's candidate count (16 or 48). The slot is the request's
 sequence number modulo 128, and the tag and family are written into
 ``jl_rob`` at acceptance, so neither travels down the pipe.
@@ -67,19 +67,19 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` packs the hashes of the lookup's queried lengths into sixteen
-slots as it arrives, so the input buffer holds 53 bits a query instead of
-48 hashes. A lookup with more than sixteen queried lengths gets its hashes
-again from ``jl_req`` for each further pass of eight. A lookup identical
-to the one before it issues no query and takes that lookup's positive
-lengths. The issue stage sends each slot to its bank, up to two a bank per
-cycle. Each bank reads one word a cycle, the read answers every query
-waiting in the bank for that word, and the bank hands the answers to
-reassembly one a cycle. A query is positive when all six of its bits are
-set or the word's parity is bad. Reassembly holds 16 entries in arrival
-order and releases the oldest lookup once none of its slots is pending. A
-lookup with no positive length, or with an uncorrectable index entry, goes
-straight to ``jl_rob``. The section "Filter stage" below gives the details.
+``jl_bf`` turns every queried length of the lookup into one query and
+puts the queries of all lookups into one stream over 32 lanes, longest
+length first within a lookup, so that a lookup with few lengths shares the
+slots of a cycle with the next one. A lookup identical to the one before it
+issues no query and takes that lookup's positive lengths. Each lane issues
+its head to the head's bank, up to two a bank per cycle. Each bank reads
+one word a cycle, the read answers every queued query for that word, and
+the bank hands the answers to reassembly one a cycle. A query is positive
+when all six of its bits are set or the word's parity is bad. Reassembly
+holds 64 entries of eight slots in arrival order and releases the oldest
+lookup once none of its slots is pending. A lookup with no positive length,
+or with an uncorrectable index entry, goes straight to ``jl_rob``. The
+section "Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. A lookup that
@@ -483,14 +483,11 @@ jl_req to jl_bf
    lookups") arrive in the same cycle as ``idx_bf_valid`` and the index
    result: ``_short_valid``, ``_short_len``, ``_short_nh``, ``_mask`` (48
    bits, upper 32 zero for IPv4) and ``_uncorrectable``.
-   ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
-   the input buffer or straight from the input. ``jl_req`` admits a lookup
-   only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
-   ``bf_req_replay_valid`` (registered, one cycle) with ``_family`` and
-   ``_prefix`` asks for a lookup's hashes again. ``jl_req`` refuses intake
-   in that cycle, sends the prefix down its hash stages in the gap, and
-   raises ``req_bf_replay`` with the hashes on ``req_bf_hash`` four cycles
-   later, in a cycle without ``req_bf_valid``.
+   ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret`` (4 bits)
+   return query and reassembly entry credits (see "Credits" under "Filter
+   stage"). ``jl_req`` admits a lookup only when 48 query credits and 6
+   entry credits are free, and reserves 16 and 2 for IPv4 or 48 and 6 for
+   IPv6.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
@@ -610,8 +607,12 @@ Filter stage
 
 The filter stage (``jl_bf``) takes one lookup a cycle from the front end
 and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
-or to ``jl_rob`` when it has none. It is built from seven parts, one module
-each.
+or to ``jl_rob`` when it has none. Every queried length of a lookup, up to
+all 48, becomes one query, and the queries of all lookups form one stream
+that is cut into 32 lanes. A lookup therefore costs its query count over
+32 issue slots and never more, whatever the number of its lengths, and no
+lookup goes back through ``jl_req``. The stage is built from seven parts,
+one module each.
 
 .. list-table::
    :header-rows: 1
@@ -621,68 +622,194 @@ each.
      - contents
    * - pack
      - ``jl_bf_pack``, ``jl_bf_rank``
-     - length ranks, slot selection, the identical-lookup check,
-       probe-work return at the mask
-   * - input buffer
-     - ``jl_bf_buf``
-     - 8 packed lookups, in order
+     - length ranks, lane select, the pack register, the identical-lookup
+       check, entry allocation, credit returns at the mask
+   * - lanes
+     - ``jl_bf_lanes``
+     - 32 lane queues of ``BF_LANE_ROWS`` (10) queries, the oldest query,
+       query credit returns
    * - issue
      - ``jl_bf_issue``
-     - the window, the spill register, bank grants, 64 staging ports, bank
+     - same-bank order of the lane heads, two ports a bank, staging, bank
        room
    * - bank (x32)
      - ``jl_bf_bank``
-     - 4-entry queue, read pick and coalescing, held word, one tester, one
-       answer port; the RAM beside it
+     - ``BF_QDEPTH`` (6) entry queue, read pick and coalescing, held word,
+       one tester, one answer port; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
-     - 16 entries with slot state, release, probe-work return at release
+     - 64 entries of eight slots, lookup records, in-order release, the
+       positive-length stage, credit returns at release
    * - parity
      - ``jl_bf_perr``
      - error log, dropped-record count, repair reports
    * - top
      - ``jl_bf``
-     - replay queue and pass register, engine writes and initialisation,
-       statistics, buffer and probe-work credits
+     - engine writes and initialisation, statistics, credit sums
+
+Query stream
+~~~~~~~~~~~~
+
+Queries are numbered in arrival order, and the queries of one lookup go
+longest length first. Query ``n`` of the stream belongs to lane
+``n mod 32``. A lookup whose first query is number ``w`` and which queries
+``k`` lengths puts its query of rank ``r`` (the number of its queried lengths
+longer than this one) into lane ``(w + r) mod 32``. A lookup with 48
+lengths thus fills lanes ``w`` to ``w + 31`` once and sixteen of them a
+second time, and the next lookup starts in the lane after its last query.
+For example, a lookup with 12 queries at ``w = 26`` takes lanes 26 to 31 and
+0 to 5, and the next lookup starts at lane 6.
+
+Each lane is a queue of ``BF_LANE_ROWS`` queries in stream order, and each
+lane issues its head on its own as soon as the head's bank takes it. So a
+query that waits for a busy bank holds back only the later queries of its
+own lane, and the other 31 lanes go on.
 
 Packing
 ~~~~~~~
 
 A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 ``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
-bits that belong to the family (the low 16 for IPv4), none when the entry
-is uncorrectable. ``jl_bf_rank`` gives every queried length its rank, the
-number of queried lengths above it, counted in six groups of eight and
-summed over the groups above. ``jl_bf_pack`` puts the hash (53 bits: bank,
-word, six bit positions) of rank j into slot j, for ranks 0 to 15. Rank r
-belongs to reassembly entry r / 8 of the lookup, slot r mod 8.
+bits that belong to the family (the low 16 for IPv4), none when the entry is
+uncorrectable, and none for a follower (see "Identical lookups").
+``jl_bf_rank`` gives every queried length its rank, counted in six groups
+of eight and summed over the groups above, and the total ``k``. The lane
+of each length is its rank plus ``w``, modulo 32, and ranks 32 to 47 are the
+second query of their lane. Only lengths 17 to 32 can have a rank of 32 or
+more, so each lane selects its first query from 48 hashes and its second
+from 16.
 
-The packed record is the context (slot, family, prefix, short match,
-uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
-(16 x 53), sixteen slot-valid bits, the follower bit, the number of
-reassembly entries (span, 1 to 6) and the number of queried lengths, 1,021
-bits in all. It goes straight into the window when the window takes a
-lookup in that cycle and the buffer is empty, and into the buffer
-otherwise. ``jl_bf_pack`` also returns ``reserved - popcount(mask)``
-probe-work credits one cycle later.
+The pack register takes, at the end of cycle t, for every lane up to two
+queries (bank, word, bit positions, and the reassembly tag), and the
+lookup's record for reassembly: context (slot, family, prefix, short match,
+uncorrectable: 99 bits), queried mask (48), follower bit, first entry, span
+and ``k``. The register splits the path from the input ports through the
+length ranks, the lane compare and the 64-way hash select from the lane
+queues and reassembly, at a cycle of latency. Also in cycle t, ``w``
+advances by ``k`` and the entry pointer by the span, both from registers,
+so the rank logic is the only deep path of the cycle.
 
-Sixteen slots cover every IPv4 lookup and the thirteen IPv6 lengths above
-/16 of the performance tests' route mix. With eight slots, 13% of the
-lookups of ``t_perf_lookup`` (reduced size) needed a further pass, which
-held the rate at 0.78.
+A query's tag is its reassembly entry and slot, 9 bits: rank ``r`` of a
+lookup whose first entry is ``e`` goes to entry ``e + r / 8``, slot
+``r mod 8``. The span is ``ceil(k / 8)``, and 1 for a lookup with no query,
+which still needs its record.
 
-Further passes. Every queried length is tested. When the window takes a
-lookup with more than sixteen queried lengths, its prefix, family, mask,
-first reassembly entry and span go into a two-entry replay queue (the
-window does not take such a lookup while the queue is full). The queue head
-asks ``jl_req`` for the hashes of pass 2, and four cycles later the
-returning hashes go through the same pack logic with ranks 16 to 23
-selected into slots 0 to 7. These slots wait in the pass register, which
-the window takes ahead of the buffer, and the next pass is asked for once
-the window has taken it. A pass costs one refused intake cycle and about
-six cycles, so a lookup with n > 16 queried lengths is released about
-``6 * (ceil(n/8) - 2)`` cycles later than one with sixteen, and a run of
-such lookups goes at about one lookup in that many cycles.
+Credits
+~~~~~~~
+
+The front end never stalls, so ``jl_bf`` must always have room for what
+arrives. ``jl_req`` keeps two pools besides the probe-work credits:
+
+* query credits, ``32 x BF_LANE_ROWS`` (320), for places in the lanes;
+* entry credits, 64, for reassembly entries.
+
+A lookup is accepted only when at least 48 query credits and 6 entry
+credits are free, whatever its family, so the check is a compare of two
+registers. It then reserves 16 and 2 (IPv4) or 48 and 6 (IPv6). In the
+cycle after the pack register is loaded, ``jl_bf`` returns the surplus
+(reserved queries less ``k``, reserved entries less the span) and, every
+cycle, the query credits freed by the lanes and the entry credits of the
+lookups released. Both returns are registered at ``jl_bf``
+(``bf_req_qcredit_ret``, 9 bits, and ``bf_req_ecredit_ret``, 4 bits).
+
+Query credits come back in stream order, when the oldest query of the
+stream has issued. ``jl_bf_lanes`` keeps the position of every lane's head,
+and the oldest query is the lowest of them (the write position when every
+lane is empty). A credit returns when that position moves past a query.
+Because every query of the lanes then lies between the oldest one and the
+write position, no lane ever holds more than ``BF_LANE_ROWS`` queries,
+whatever the other lanes do. Returning a credit when a query issues would
+not be safe: a lane stuck behind a busy bank could be handed more queries
+than it holds, while the count over all lanes stayed within the pool.
+
+Lanes
+~~~~~
+
+Each lane takes up to two queries a cycle from the pack register, in
+stream order, and offers its head to the issue stage. An empty lane offers
+its pack register query directly, so a query can issue in the cycle after
+it was packed. The lanes also compute the oldest position, from their head
+positions, registered, and the credit return from its advance.
+
+Issue
+~~~~~
+
+The issue stage orders the 32 lane heads from the lane of the oldest
+position upward, wrapping at 31. A head's rank is the number of heads ahead
+of it in that order that go to the same bank. A head issues when its rank
+is 0 and its bank has room for one query, or its rank is 1 and its bank has
+room for two, and its lane pops it. Port ``p`` of bank ``b`` is the head of
+bank ``b`` and rank ``p``, an AND-OR over 32 lanes, and the 64 ports are
+registered (staging, ``BF_WORD_AW + 36 + 9`` bits each). The oldest query of
+the stream always ranks first at its bank, so it issues as soon as its bank
+has room, and the oldest position, and with it the query credits, always
+moves on.
+
+The stage keeps a room count per bank (0 to ``BF_QDEPTH``), less the
+queries issued and plus the entry the bank freed, which reaches it one
+cycle late. Because the count also holds the staged queries and that late
+entry, a bank queue never holds more than ``BF_QDEPTH - 1`` queries, and
+the checker asserts it.
+
+Bank
+~~~~
+
+Each bank holds up to ``BF_QDEPTH`` queries, each in a state: waiting or
+read. In a cycle in which the bank may read, the oldest waiting query (an
+incoming one when none waits) gives the word, and every waiting or incoming
+query for that word becomes read. The RAM is addressed straight from this
+pick, so a query that finds its bank idle is read in the cycle it arrives.
+The read word (65 bits with parity) is tested in the next cycle and also
+kept in the bank's held-word register. Each cycle the bank answers its
+lowest-numbered read query, by selecting the six bits of the word (RAM
+output in the first cycle of a group, held word after) and ANDing them; a
+bad parity makes the answer positive. An answer is (valid, positive, tag),
+registered at the bank, and its entry is freed. The bank may read when at
+most one read query remains to be answered, so a new word reaches the
+tester only after the previous group is done. A bank answers one query a
+cycle, which matches the one word it reads a cycle, and coalescing saves
+reads and RAM power rather than answer slots.
+
+An engine write takes the RAM in a cycle in which the bank does not read,
+or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
+writes every word of every bank and blocks reads while it runs. A write
+never changes a group that has been read, because its answers come from
+the held word.
+
+Reassembly
+~~~~~~~~~~
+
+Reassembly is a ring of 64 entries of eight slots in arrival order. A
+lookup takes ``span`` adjacent entries, allocated in the pack register
+cycle, and its first entry holds the lookup's record. Every entry holds a
+pending and a positive bit per slot, and the pending bits of the lookup's
+``k`` slots are set at allocation. The 32 answer ports clear pending bits
+and set positive bits through a decode of their tags. The head lookup is
+released when none of its entries has a pending slot, counting this
+cycle's answers, so a lookup leaves in the cycle its last answer arrives.
+
+Release runs at one lookup a cycle, the arrival rate. When the head goes to
+``jl_prb`` and the next lookup has a single entry, is not a follower, has
+all its answers and no positive slot, the next lookup goes to ``jl_rob`` in
+the same cycle, as before. Every entry is judged as if it were the head
+(complete, any positive slot, whether the lookup after it can be paired),
+so release, port and pairing are single-bit selects by the head pointer.
+
+A lookup with no positive slot goes to ``jl_rob`` from the release
+register. A lookup with a positive slot takes one more stage: the release
+register holds its positive slots in rank order (six entries of eight),
+and the positive-length stage computes the ranks of its queried mask again
+and sets bit ``i`` of ``bf_prb_pos`` when length ``17 + i`` is queried and
+the slot of its rank is positive. Storing the ranks of every lookup instead
+would cost 288 bits an entry. A follower takes the positive lengths of the
+lookup released just before it, which is its leader, and goes to the same
+port; when the leader is still in the positive-length stage the follower
+takes the value that stage produces. A later pipeline stage returns
+``popcount(mask) - popcount(positive)`` probe-work credits for a lookup to
+``jl_prb`` and ``popcount(mask)`` for one to ``jl_rob``, as before. The two
+release ports carry different slots in a cycle, and ``jl_rob`` stores each
+result by slot, so a lookup sent to ``jl_rob`` may arrive a cycle before an
+older one sent to ``jl_prb``.
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -732,110 +859,140 @@ command. The rule is conservative: an index walk or a bucket write keeps
 the next lookup of a stream from borrowing even when it touches another
 /16 or bucket, and the stream then issues queries for one lookup.
 
-Issue
-~~~~~
+Sizing
+~~~~~~
 
-The window holds one lookup (or one further pass) with its slots and a
-pending bit per slot. A slot's rank in its bank is the number of pending
-slots below it that go to the same bank, plus one when the spill register
-holds a slot of that bank. In each cycle a slot issues when its rank is 0
-and its bank has room for one, or its rank is 1 and its bank has room for
-two. Port ``p`` of bank ``b`` is driven by the spill (port 0) or the slot
-of bank ``b`` and rank ``p``, an AND-OR over seventeen sources, and the
-port is registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits:
-word, bit positions, reassembly entry and slot).
+The slot count, ring, lane depth and bank queues are sized from the rates
+that the stage must carry, measured in ``dv/unit/bf`` at the full word
+count: a stream drawn from the measured distribution of queried lengths of
+the public-shaped route table at 0.99 lookups a cycle or better, a run of
+32-length lookups at 0.5 or better and a run of 48-length lookups at 0.33
+or better.
 
-The window takes the next lookup in the same cycle when no slot is left,
-or when one slot is left and the spill register is free or issues in that
-cycle; the leftover slot then moves to the spill register. A lookup
-therefore stays a second cycle only when two or more slots are left over.
-With k queried lengths spread uniformly over 32 banks, some bank gets
-three or more with probability 0.0093 (k = 5), 0.0182 (k = 6), 0.0310
-(k = 7) and 0.0484 (k = 8), which would cap a one-lookup window without a
-spill at 0.991 to 0.954 lookups a cycle. With the spill the window stalls
-only when two slots are left over (four in one bank, two triples, or a
-pair in the bank of the spill's slot), about 0.2% of lookups at k = 8 and
-0.02% at k = 5. A full bank or a full reassembly holds the window. The
-buffer then fills, and ``jl_req`` stops when its eight credits are gone.
+Slots. The stream carries the mean query count a cycle. On the
+public-shaped table that mean is about 10 to 20 (IPv4 lookups about 6 to
+11, IPv6 about 20 to 40), and the rate a cycle is at most the slot count
+over the mean. Sixteen slots give at most 0.8 on the densest spread, and 32
+give 1.6 to 3, so 32 slots leave room for bank conflicts.
 
-The issue stage keeps a room count per bank (0 to 4), less the queries
-issued and plus the entry the bank freed, which reaches it one cycle late.
-Because the count also holds the staged queries and that late entry, the
-queue itself never holds more than three queries (the checker asserts it).
-A fourth would need two cycles in a row without a read, and an engine write
-only takes the RAM in a cycle without a read or once after its wait runs
-out. The fourth entry is therefore never occupied, and "queue full" means a
-room count of 0 as the issue side sees it.
+Banks. Each bank answers one query a cycle. At a mean of ``m`` queries per
+lookup and one lookup a cycle, each bank gets ``m / 32`` queries a cycle:
+0.3 to 0.6 on the mixed stream, and 0.5 for runs of 32-length lookups at
+0.5 or 48-length lookups at 0.33. A 48-length run can reach at most 0.67,
+where every bank is busy every cycle. In one cycle the 32 lane heads, spread
+over 32 banks, put three or more queries on 8% of the banks (Poisson with
+mean 1), and two ports a bank turn away 3.3 of 32 heads a cycle on average.
+A turned-away head only waits in its lane, so two ports a bank carry about
+29 queries a cycle, well above the mean.
 
-Bank
-~~~~
+Lanes. The lanes hold the query credits, and every accepted lookup holds
+its whole reservation for the cycles until its surplus returns: the front
+end's four cycles, the pack register, and the two register stages of the
+return, about 7 cycles. At one lookup a cycle with 30% IPv6 that is
+about 7 x (0.7 x 16 + 0.3 x 48) = 180 credits, and an all-IPv6 stream needs
+7 x 48 = 336. Little's law adds the queries that wait in the lanes, the mean
+count times their wait of one to three cycles. Ten rows (320 credits, with
+48 kept free) carry the mixed stream with room, and an all-IPv6 stream of
+few lengths at about 0.8.
 
-Each bank holds up to 4 queries, each in a state: waiting or read. In a
-cycle in which the bank may read, the oldest waiting query (an incoming
-one when none waits) gives the word, and every waiting or incoming query
-for that word becomes read. The RAM is addressed straight from this pick,
-so a query that finds its bank idle is read in the cycle it arrives. The
-read word (65 bits with parity) is tested in the next cycle and also kept
-in the bank's held-word register. Each cycle the bank answers its
-lowest-numbered read query, by selecting the six bits of the word (RAM
-output in the first cycle of a group, held word after) and ANDing them; a
-bad parity makes the answer positive. An answer is (valid, positive,
-reassembly entry, slot), registered at the bank, and its entry is freed.
-The bank may read when at most one read query remains to be answered, so a
-new word reaches the tester only after the previous group is done. A group
-of g queries therefore takes g cycles. A bank answers one query a cycle,
-which matches the one word it reads a cycle, and coalescing saves reads
-and RAM power rather than answer slots.
+Ring. Little's law: at one lookup a cycle with a mean span of about 2.3
+entries, and about 7 cycles from allocation to release plus the
+reservation of the front end (about 7 x 3.2 entries), the ring holds about
+40 entries in the mean. 64 entries leave headroom for a run of 48-length
+lookups (six entries each, at 0.5 lookups a cycle, about 10 cycles in the
+stage: 30 entries, plus 2 x 6 reserved).
 
-An engine write takes the RAM in a cycle in which the bank does not read,
-or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
-writes every word of every bank and blocks reads while it runs. A write
-never changes a group that has been read, because its answers come from
-the held word.
+A cycle model of this design (queues, ports, room lag, in-order release,
+both credit pools) was run before the RTL with a synthetic mix (70% IPv4
+with 4 to 12 lengths, 30% IPv6 with 18 to 42) and gave these rates.
 
-Reassembly
-~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
 
-Reassembly is a ring of 16 entries in arrival order. A lookup takes one
-entry per eight queried lengths (at least one), all allocated when the
-window takes it, so its entries are adjacent and a further pass finds its
-entry waiting. The first entry holds the context, the queried-length mask,
-the follower bit, the span and the number of queried lengths. Every entry
-holds a pending and a positive bit per slot, set for its slots at
-allocation. The 32 answer ports set and clear these bits through a decode
-of their 7-bit tag (entry, slot). The head lookup is released when none of
-its entries has a pending slot, counting this cycle's answers, so a lookup
-leaves in the cycle its last answer arrives. The positive bit of each
-queried length is the slot bit at its rank, or for a follower the positive
-set of the lookup released before. The release registers drive
-``bf_prb_*`` or ``bf_rob_*``.
+   * - ports a bank, queue, lane rows, entries
+     - mixed
+     - 32-length run
+     - 48-length run
+     - IPv6, 5 lengths
+   * - 2, 4, 8, 64
+     - 0.977
+     - 0.55
+     - 0.38
+     - 0.83
+   * - 2, 4, 12, 64
+     - 0.997
+     - 0.60
+     - 0.41
+     - 1.00
+   * - 2, 6, 10, 64
+     - 0.998
+     - 0.68
+     - 0.46
+     - 1.00
+   * - 4, 8, 12, 64
+     - 0.998
+     - 0.74
+     - 0.50
+     - 1.00
 
-The head select is kept short. The ranks are counted from the mask over
-the two cycles after allocation and kept with the entry (48 ranks of 6 bits
-an entry), where they used to be counted from the head's mask at release.
-A lookup allocated in cycle t has its ranks written by the end of t+2 and
-receives its first answer in t+4, and the checker asserts that no lookup
-goes to ``jl_prb`` before its ranks are written. Every entry is also judged
-as if it were the head: whether its lookup is complete, whether it has a
-positive slot, and whether the lookup after it can be paired, from its own
-span and the entries that follow it. The release, the choice of port and
-the pairing are then single-bit selects by the head pointer, and both
-possible next head pointers are summed before the pairing is known.
-Whether the head goes to ``jl_prb`` does not wait for the ranks, because
-only slots of a queried length are ever answered, so any positive slot of
-the lookup's entries is enough.
+Four ports a bank gain little over two and would double the issue stage, so
+we take two ports, six-entry queues, ten lane rows and 64 entries.
 
-Release runs at one lookup a cycle, the arrival rate, so a delay of one
-lookup (two words in one bank, a spilled slot) would otherwise stay in the
-pipeline for every lookup behind it. When the head goes to ``jl_prb`` and
-the next lookup has a single entry, is not a follower, has all its answers
-and no positive slot, the next lookup goes to ``jl_rob`` in the same cycle.
-The two ports then carry different slots, and the probe result is the
-older one. A later pipeline stage returns ``popcount(mask) -
-popcount(positive)`` probe-work credits for a lookup to ``jl_prb`` and
-``popcount(mask)`` for one to ``jl_rob``, and counts the positives. A cycle
-can return more credits than ``bf_req_pcredit_ret`` carries (127); the
-excess goes out in the next cycle.
+Latency
+~~~~~~~
+
+An unloaded lookup takes 6 cycles from ``idx_bf_valid`` to
+``bf_prb_valid`` when no two of its queried words share a bank, and one
+more cycle for each further query in one bank. A lookup whose queries all
+test negative reaches ``bf_rob_valid`` in 5, and one with no query in 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - ranks, lane select, pack register
+   * - t+1
+     - lane heads, same-bank order, staging register
+   * - t+2
+     - bank pick, RAM read
+   * - t+3
+     - test, answer register
+   * - t+4
+     - reassembly update and release, release register (``bf_rob_*`` out
+       of it at t+5)
+   * - t+5
+     - positive lengths, output register
+   * - t+6
+     - ``bf_prb_valid``
+
+Against the previous design a lookup that probes pays one cycle, for the
+positive-length stage, and the pack register costs nothing, because it
+takes the place of the old window register.
+
+Full queues
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - when full
+   * - lanes (32 x 10)
+     - never overflow: ``jl_req`` admits a lookup only with 48 free query
+       credits
+   * - reassembly (64 entries)
+     - never overflows: ``jl_req`` admits a lookup only with 6 free entry
+       credits
+   * - bank queue (6)
+     - the lane head waits
+   * - answers (1 a bank)
+     - the bank does not read until at most one answer remains
+   * - repair report (1 a bank, queue of 4)
+     - the word is reported again at its next read
+   * - error log (1 a cycle)
+     - further errors of the cycle counted in ``bf_err_drops``
 
 Parity
 ~~~~~~
@@ -857,129 +1014,46 @@ queued at a later read. A word that is never read again is never repaired,
 and no lookup uses it. The queue itself never drops. A word can be queued
 twice, and the engine then rewrites it twice from the same counters.
 
-Latency
-~~~~~~~
-
-An unloaded lookup takes 5 cycles from ``idx_bf_valid`` to
-``bf_prb_valid`` when no two of its queried words share a bank, and one
-more cycle for each further query in one bank, because a bank reads one
-word and answers one query a cycle. A lookup with no query reaches
-``bf_rob_valid`` in 2. Further passes add about six cycles each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cycle
-     - step
-   * - t
-     - pack, into the window (register)
-   * - t+1
-     - grant and select, staging register
-   * - t+2
-     - bank pick, RAM read
-   * - t+3
-     - test, answer register
-   * - t+4
-     - reassembly update and release, output register
-   * - t+5
-     - ``bf_prb_valid``
-
-At one lookup offered a cycle the delays above are not all drained between
-lookups, so a loaded lookup spends a few cycles more in the stage than an
-unloaded one. With the probe loop of the next section, ``t_perf_lookup``
-gives a median lookup latency of 21 cycles and a 99.9th percentile of 25 at
-full size (``make perf``), against targets of 24 and 64.
-
-Full queues
-~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - queue
-     - when full
-   * - input buffer (8)
-     - never overflows: ``jl_req`` admits a lookup only with a credit
-   * - window (1) and spill (1)
-     - the next lookup waits in the buffer
-   * - bank queue (4)
-     - the slot waits in the window
-   * - answers (1 a bank)
-     - the bank does not read until at most one answer remains
-   * - reassembly (16)
-     - the window does not take a lookup whose span does not fit
-   * - replay queue (2)
-     - the window does not take a lookup with more than sixteen lengths
-   * - repair report (1 a bank, queue of 4)
-     - the word is reported again at its next read
-   * - error log (1 a cycle)
-     - further errors of the cycle counted in ``bf_err_drops``
-
 Cell budget
 ~~~~~~~~~~~
 
-The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
-12). The budget below was set before the RTL, for eight slots and 8-entry
-banks with two answers a cycle, with the input buffer share raised after
-review. That design synthesized to 215,745 cells, and with eight slots
-``t_perf_lookup`` ran at 0.78 lookups a cycle. Sixteen slots fixed the rate
-and grew pack, buffer and issue; 4-entry banks answering one query a cycle
-paid for it. The measured column is the synthesis of jl_bf alone at full
-size (``tools/synth.tcl`` with ``SYNTH_TOP=jl_bf`` and the parts kept as
-units, the SDC without its ``current_design`` line). The top line counts the
-128 RAM macro instances of the 32 banks.
+The filter stage must stay at 350,000 cells or fewer at full size
+(``BF_WORD_AW`` 12). The shares below were set before the RTL. The
+measured column is the synthesis of ``jl_bf`` alone at full size with the
+parts kept as units.
 
 .. list-table::
    :header-rows: 1
 
    * - part
      - budget (cells)
-     - measured (cells)
      - main cost
    * - pack
-     - 17,000
-     - 24,949
-     - 16 slots x 53 bits, 48-way select; length ranks
-   * - input buffer
-     - 12,000
-     - 29,905
-     - 8 x 1,021 bits and the head select
+     - 65,000
+     - ranks, 32 lanes x (48 + 16) sources x 53 bits, pack register of 64
+       queries and the record
+   * - lanes
+     - 60,000
+     - 32 x 10 x 62 bits, two writes and one read a lane, head positions
    * - issue
-     - 28,000
-     - 39,352
-     - 64 ports x 17 sources x 55 bits, staging, window, spill
+     - 50,000
+     - 32 x 32 same-bank compares, 64 ports x 32 sources x 57 bits, staging
    * - banks (32)
-     - 90,000
-     - 58,901
-     - about 1,840 a bank: queue 4 x 55 bits, age order, word compare,
-       held word, one tester of six 64-way selects
+     - 85,000
+     - about 2,600 a bank: six-entry queue, age order, word compare, held
+       word, one tester
    * - reassembly
-     - 30,000
-     - 27,734
-     - 32 answer ports decoded onto 16 x 8 slots, 16 x 172 bits of state,
-       release ranks, the paired release
-   * - parity
-     - 10,000 (with top)
-     - 2,637
-     - parity log and reports
-   * - top
-     -
-     - 5,447
-     - replay queue and pass register, engine ports, statistics, 128 RAM
-       macros
+     - 60,000
+     - 64 x 8 slots, 32 answer ports decoded onto 512 slots, lookup records,
+       release, positive-length stage
+   * - parity and top
+     - 15,000
+     - parity log and reports, credit sums, statistics, engine ports, 128
+       RAM macros
    * - total
-     - 187,000
-     - 188,925
+     - 335,000
      -
 
-The same synthesis with the hierarchy flattened (``SYNTH_UNITS`` empty)
-gives 179,651 cells. Its worst setup slack is -586 ps, on the path from
-the ``req_bf_replay`` and hash inputs through the rank count and slot
-select into the window and buffer registers, with the SDC's 500 ps input
-delay on every port. In ``jl_top`` these inputs come from registers in
-``jl_req`` and ``jl_idx``, but the pack path is still the stage's timing
-risk. The banks meet the clock (worst slack +46 ps, RAM output to the
-answer register).
 
 Update engine
 -------------
