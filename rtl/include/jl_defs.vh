@@ -102,6 +102,27 @@ localparam JL_BF_BIT_W = 6;
 localparam JL_BF_K = 6;
 localparam JL_BF_WORD_AW_MAX = 12;
 
+// filter stage: query stream, lanes, bank queues and reassembly ring
+localparam JL_BF_LANES = 32;
+localparam JL_BF_LANE_ROWS = 10;
+localparam JL_BF_QDEPTH = 6;
+localparam JL_BF_RA_AW = 6;
+localparam JL_BF_TAG_W = 9;
+localparam JL_BF_POS_W = 10;
+localparam JL_BF_QUERY_W = 62;
+localparam JL_BF_QUERY_TAG_LSB = 53;
+
+// filter credits held by jl_req: query credits for places in the lanes,
+// entry credits for reassembly entries
+localparam JL_BF_QCREDITS = JL_BF_LANES * JL_BF_LANE_ROWS;
+localparam JL_BF_QCREDIT_MIN = 48;
+localparam JL_BF_QRESERVE_V4 = 16;
+localparam JL_BF_QRESERVE_V6 = 48;
+localparam JL_BF_ECREDITS = 1 << JL_BF_RA_AW;
+localparam JL_BF_ECREDIT_MIN = 6;
+localparam JL_BF_ERESERVE_V4 = 2;
+localparam JL_BF_ERESERVE_V6 = 6;
+
 // hash table geometry
 localparam JL_HT_BANKS = 8;
 localparam JL_HT_BANK_W = 3;
