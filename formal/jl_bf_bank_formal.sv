@@ -1,7 +1,8 @@
 // Formal harness for jl_bf_bank
 module jl_bf_bank_formal #(
     parameter BF_WORD_AW = 1,
-    parameter TAG_W = 2
+    parameter TAG_W = 2,
+    parameter DEPTH = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,7 @@ module jl_bf_bank_formal #(
 
   localparam RAM_W = 65;
   localparam WORDS = 1 << BF_WORD_AW;
+  localparam IDX_W = $clog2(DEPTH);
 
   logic                  wr_claim;
   logic                  ram_en;
@@ -36,12 +38,13 @@ module jl_bf_bank_formal #(
   logic                  freed_q;
   logic                  perr_q;
   logic [BF_WORD_AW-1:0] perr_word_q;
-  logic [           3:0] occupied;
-  logic [           3:0] read_state;
+  logic [     DEPTH-1:0] occupied;
+  logic [     DEPTH-1:0] read_state;
 
   jl_bf_bank #(
       .BF_WORD_AW(BF_WORD_AW),
-      .TAG_W     (TAG_W)
+      .TAG_W     (TAG_W),
+      .DEPTH     (DEPTH)
   ) dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -87,12 +90,12 @@ module jl_bf_bank_formal #(
   // the issue stage's contract: port 1 only with port 0, never past the depth
   always @(*) begin
     assume (!in_valid[1] || in_valid[0]);
-    assume ($countones(occupied) + $countones(in_valid) <= 4);
+    assume ($countones(occupied) + $countones(in_valid) <= DEPTH);
   end
 
   // One incoming query, chosen by pick, is followed until it is answered.
   logic                  track_q;
-  logic [           1:0] track_idx_q;
+  logic [     IDX_W-1:0] track_idx_q;
   logic [BF_WORD_AW-1:0] track_word_q;
   logic [          35:0] track_bits_q;
   logic [     TAG_W-1:0] track_tag_q;
@@ -106,15 +109,15 @@ module jl_bf_bank_formal #(
   logic [     RAM_W-1:0] answer_data_q;
   logic                  answer_late_q;
 
-  wire [3:0] slot0 = dut.bk_slot0;
-  wire [3:0] slot1 = dut.bk_slot1;
-  wire [3:0] give = dut.bk_give0;
-  wire       take = pick && !track_q && !answered_q && in_valid[pick_port];
-  wire [3:0] take_slot = pick_port ? slot1 : slot0;
-  logic [1:0] take_idx;
+  wire [DEPTH-1:0] slot0 = dut.bk_slot0;
+  wire [DEPTH-1:0] slot1 = dut.bk_slot1;
+  wire [DEPTH-1:0] give = dut.bk_give0;
+  wire             take = pick && !track_q && !answered_q && in_valid[pick_port];
+  wire [DEPTH-1:0] take_slot = pick_port ? slot1 : slot0;
+  logic [IDX_W-1:0] take_idx;
   always @(*) begin
-    take_idx = 2'd0;
-    for (int i = 0; i < 4; i++) if (take_slot[i]) take_idx = 2'(i);
+    take_idx = '0;
+    for (int i = 0; i < DEPTH; i++) if (take_slot[i]) take_idx = IDX_W'(i);
   end
   wire       tracked_given = track_q && give[track_idx_q];
 
@@ -190,10 +193,10 @@ module jl_bf_bank_formal #(
           (dut.bk_rd_b_q && dut.bk_data == ram_rdata)));
       a_value : assert (!(answered_q && answer_due_q) || ans_pos_q == answer_pos_q);
       a_parity : assert (!(answered_q && answer_due_q && ^answer_data_q) || ans_pos_q);
-      // once read it is answered within four cycles
+      // once read it is answered within DEPTH cycles
       a_freed : assert (!answer_due_q || !dut.bk_valid_q[track_idx_q]);
-      a_rate : assert (!track_q || track_age_q <= 3'd3);
-      a_read_subset : assert ((dut.bk_read_q & ~dut.bk_valid_q) == 4'd0);
+      a_rate : assert (!track_q || track_age_q <= 3'(DEPTH - 1));
+      a_read_subset : assert ((dut.bk_read_q & ~dut.bk_valid_q) == '0);
     end
   end
 
@@ -204,17 +207,18 @@ module jl_bf_bank_formal #(
 
   always @(*) begin
     read_below = 3'd0;
-    for (int i = 0; i < 4; i++) begin
-      if (2'(i) < track_idx_q && dut.bk_read_q[i]) read_below = read_below + 3'd1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (IDX_W'(i) < track_idx_q && dut.bk_read_q[i]) read_below = read_below + 3'd1;
     end
   end
 
   always @(*) begin
     if (rst_n && started_q && track_q) begin
+      h_index : assert (32'(track_idx_q) < DEPTH);
       h_read : assert (track_read_q == dut.bk_read_q[track_idx_q]);
       h_arriving : assert (!track_read_q || track_data_ok_q || dut.bk_rd_b_q);
       h_held : assert (!track_data_ok_q || (track_read_q && !dut.bk_rd_b_q && dut.bk_held_q == track_data_q));
-      h_wait : assert (!track_read_q || 4'(track_age_q) + 4'(read_below) <= 4'd3);
+      h_wait : assert (!track_read_q || 4'(track_age_q) + 4'(read_below) <= 4'(DEPTH - 1));
       h_fresh : assert (track_read_q || track_age_q == 3'd0);
     end
   end

@@ -1,4 +1,4 @@
-// One filter bank's queue, read and test. Queries wait in four entries.
+// One filter bank's queue, read and test. Queries wait in DEPTH entries.
 // When the bank may read, the oldest waiting query (an incoming one when
 // none waits) picks the word, and every waiting or incoming query for that
 // word is marked read. The word is tested against one read query a cycle,
@@ -7,7 +7,8 @@
 // write takes the RAM in a cycle without a read, or at once when urgent.
 module jl_bf_bank #(
     parameter BF_WORD_AW = 12,
-    parameter TAG_W = 7
+    parameter TAG_W = 9,
+    parameter DEPTH = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,14 +33,14 @@ module jl_bf_bank #(
     output reg  [          64:0] ram_wdata,
     input  wire [          64:0] ram_rdata,
 
-    output reg                    ans_valid_q,
-    output reg                    ans_pos_q,
-    output reg  [      TAG_W-1:0] ans_tag_q,
-    output reg                    freed_q,
-    output reg                    perr_q,
-    output reg  [ BF_WORD_AW-1:0] perr_word_q,
-    output wire [            3:0] occupied,
-    output wire [            3:0] read_state
+    output reg                   ans_valid_q,
+    output reg                   ans_pos_q,
+    output reg  [     TAG_W-1:0] ans_tag_q,
+    output reg                   freed_q,
+    output reg                   perr_q,
+    output reg  [BF_WORD_AW-1:0] perr_word_q,
+    output wire [     DEPTH-1:0] occupied,
+    output wire [     DEPTH-1:0] read_state
 );
 
   // the shared list holds every unit's constants
@@ -47,55 +48,54 @@ module jl_bf_bank #(
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DEPTH = 4;
   localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
   localparam RAM_W = JL_BF_WORD_W + 1;
 
-  integer                      i;
-  integer                      j;
-  integer                      k;
+  integer                        i;
+  integer                        j;
+  integer                        k;
 
   // entries
-  reg     [         DEPTH-1:0] bk_valid_q;
-  reg     [         DEPTH-1:0] bk_read_q;
-  reg     [   DEPTH*DEPTH-1:0] bk_age_q;
+  reg     [           DEPTH-1:0] bk_valid_q;
+  reg     [           DEPTH-1:0] bk_read_q;
+  reg     [     DEPTH*DEPTH-1:0] bk_age_q;
   reg     [DEPTH*BF_WORD_AW-1:0] bk_word_q;
-  reg     [  DEPTH*BITS_W-1:0] bk_bits_q;
-  reg     [   DEPTH*TAG_W-1:0] bk_tag_q;
+  reg     [    DEPTH*BITS_W-1:0] bk_bits_q;
+  reg     [     DEPTH*TAG_W-1:0] bk_tag_q;
 
   // read in flight and held word
-  reg                          bk_rd_b_q;
-  reg     [         RAM_W-1:0] bk_held_q;
-  reg     [    BF_WORD_AW-1:0] bk_word_b_q;
+  reg                            bk_rd_b_q;
+  reg     [           RAM_W-1:0] bk_held_q;
+  reg     [      BF_WORD_AW-1:0] bk_word_b_q;
 
-  reg     [         DEPTH-1:0] bk_wait;
-  reg     [         DEPTH-1:0] bk_oldest;
-  reg     [    BF_WORD_AW-1:0] bk_pick_word;
-  reg     [         DEPTH-1:0] bk_slot0;
-  reg     [         DEPTH-1:0] bk_slot1;
-  reg                          bk_seen;
-  reg                          bk_found;
-  reg     [         DEPTH-1:0] bk_cover;
-  reg     [               1:0] bk_in_cover;
-  reg     [   DEPTH*DEPTH-1:0] bk_age_next;
-  reg                          bk_one_left;
+  reg     [           DEPTH-1:0] bk_wait;
+  reg     [           DEPTH-1:0] bk_oldest;
+  reg     [      BF_WORD_AW-1:0] bk_pick_word;
+  reg     [           DEPTH-1:0] bk_slot0;
+  reg     [           DEPTH-1:0] bk_slot1;
+  reg                            bk_seen;
+  reg                            bk_found;
+  reg     [           DEPTH-1:0] bk_cover;
+  reg     [                 1:0] bk_in_cover;
+  reg     [     DEPTH*DEPTH-1:0] bk_age_next;
+  reg                            bk_one_left;
 
   // answers
-  reg     [         DEPTH-1:0] bk_give0;
-  reg     [        BITS_W-1:0] bk_bits0;
-  reg     [         TAG_W-1:0] bk_tag0;
-  reg     [         RAM_W-1:0] bk_data;
-  reg                          bk_bad;
-  reg     [  JL_BF_WORD_W-1:0] bk_bits_word;
-  reg                          bk_set0;
+  reg     [           DEPTH-1:0] bk_give0;
+  reg     [          BITS_W-1:0] bk_bits0;
+  reg     [           TAG_W-1:0] bk_tag0;
+  reg     [           RAM_W-1:0] bk_data;
+  reg                            bk_bad;
+  reg     [    JL_BF_WORD_W-1:0] bk_bits_word;
+  reg                            bk_set0;
 
-  wire                         bk_any_wait;
-  wire                         bk_cand;
-  wire                         bk_read_ok;
-  wire                         bk_read;
-  wire                         bk_give_any0;
+  wire                           bk_any_wait;
+  wire                           bk_cand;
+  wire                           bk_read_ok;
+  wire                           bk_read;
+  wire                           bk_give_any0;
 
-  assign occupied = bk_valid_q;
+  assign occupied   = bk_valid_q;
   assign read_state = bk_read_q;
 
   // the bank may read when the read query left, if any, is answered this cycle
@@ -160,12 +160,10 @@ module jl_bf_bank #(
   // the group of this read
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      bk_cover[i] = bk_read && bk_wait[i] &&
-          (bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
+      bk_cover[i] = bk_read && bk_wait[i] && (bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
     end
     bk_in_cover[0] = bk_read && in_valid[0] && (in_word[0+:BF_WORD_AW] == bk_pick_word);
-    bk_in_cover[1] = bk_read && in_valid[1] &&
-        (in_word[BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
+    bk_in_cover[1] = bk_read && in_valid[1] && (in_word[BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
   end
 
   // age order: a new query is younger than every other, port 0 older than port 1
@@ -212,7 +210,7 @@ module jl_bf_bank #(
   // test: six selects on the word, positive on bad parity
   always @* begin
     bk_data = bk_rd_b_q ? ram_rdata : bk_held_q;
-    bk_bad  = ^bk_data;
+    bk_bad = ^bk_data;
     bk_bits_word = bk_data[JL_BF_WORD_W-1:0];
     bk_set0 = 1'b1;
     for (k = 0; k < JL_BF_K; k = k + 1) begin
