@@ -1,20 +1,26 @@
 [tasks]
 bmc
+map
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 10
+map: mode prove
+map: depth 1
 cover: mode cover
-cover: depth 16
+cover: depth 10
 
 [engines]
 bmc: abc bmc3
+map: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. jl_bf_rank.v jl_bf_reasm.v jl_bf_reasm_formal.sv --top jl_bf_reasm_formal
-prep -top jl_bf_reasm_formal
+~map: read_slang -I. jl_bf_poslen.v jl_bf_reasm.v jl_bf_reasm_formal.sv --top jl_bf_reasm_formal
+~map: prep -top jl_bf_reasm_formal
+map: read_slang -I. jl_bf_poslen.v jl_bf_reasm_map_formal.sv --top jl_bf_reasm_map_formal
+map: prep -top jl_bf_reasm_map_formal
 memory_map
 flatten
 opt -full
@@ -25,6 +31,7 @@ setundef -anyseq
 
 [files]
 ../rtl/include/jl_defs.vh
-../rtl/jl_bf_rank.v
+../rtl/jl_bf_poslen.v
 ../rtl/jl_bf_reasm.v
 jl_bf_reasm_formal.sv
+jl_bf_reasm_map_formal.sv

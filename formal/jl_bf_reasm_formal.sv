@@ -1,95 +1,96 @@
 // Formal harness for jl_bf_reasm
 module jl_bf_reasm_formal #(
-    parameter RA_AW = 2,
-    parameter NPORTS = 4
+    parameter RA_AW = 3,
+    parameter NPORTS = 8
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic              alloc_valid,
-    input logic              alloc_family,
-    input logic              alloc_short_valid,
-    input logic              alloc_uncorrectable,
-    input logic [      47:0] alloc_queried,
-    input logic              alloc_follow,
-    input logic [       2:0] alloc_span,
+    input logic        alloc_valid,
+    input logic        alloc_follow,
+    input logic        alloc_uncorrectable,
+    input logic        alloc_short_valid,
+    input logic [47:0] alloc_mask,
+    input logic        pick,
 
-    input logic [      NPORTS-1:0] ans_valid_in,
-    input logic [      NPORTS-1:0] ans_pos_in,
+    input logic [          NPORTS-1:0] ans_valid_in,
+    input logic [          NPORTS-1:0] ans_pos_in,
     input logic [NPORTS*(RA_AW+3)-1:0] ans_tag_in
 );
 
   localparam DEPTH = 1 << RA_AW;
   localparam TAG_W = RA_AW + 3;
+  localparam SLOTS = DEPTH * 8;
+  localparam CW = 10;
 
-  logic             alloc_ready;
-  logic [RA_AW-1:0] alloc_id;
+  // what the pack register would hold
+  logic [   47:0] queried;
+  logic [    5:0] total;
+  logic [    2:0] span;
+  logic [   98:0] ctx;
+  logic [    6:0] next_in_q;
+  logic [RA_AW:0] tail_q;
+
+  assign queried = alloc_uncorrectable ? 48'd0 : alloc_mask;
+  assign total = 6'($countones(queried));
+  assign span = (alloc_follow || total == 6'd0) ? 3'd1 : 3'(total[5:3]) + 3'(total[2:0] != 3'd0);
+  assign ctx = {alloc_uncorrectable, 20'd0, 5'd0, alloc_short_valid, 64'd0, 1'b0, next_in_q};
+
+  logic [        31:0] ans_valid;
+  logic [        31:0] ans_pos;
+  logic [32*TAG_W-1:0] ans_tag;
+
+  assign ans_valid = {{(32 - NPORTS) {1'b0}}, ans_valid_in};
+  assign ans_pos = {{(32 - NPORTS) {1'b0}}, ans_pos_in};
+  assign ans_tag = {{((32 - NPORTS) * TAG_W) {1'b0}}, ans_tag_in};
+
   logic             prb_valid_q;
   logic [      6:0] prb_slot_q;
   logic [     47:0] prb_pos_q;
   logic             rob_valid_q;
   logic [      6:0] rob_slot_q;
+  logic [      1:0] rob_kind_q;
   logic [      6:0] credit_ret_q;
+  logic [      3:0] ecredit_ret_q;
   logic [      6:0] stat_positives_q;
   logic [  RA_AW:0] occupancy;
-  logic [DEPTH*8-1:0] pending;
-  logic [      5:0] total;
-  logic [      7:0] slot_valid;
-  logic [      6:0] alloc_slot;
-  logic [     31:0] ans_valid;
-  logic [     31:0] ans_pos;
-  logic [32*TAG_W-1:0] ans_tag;
   logic             pair;
-
-  assign total = 6'($countones(alloc_queried));
-  always @(*) begin
-    for (int j = 0; j < 8; j++) slot_valid[j] = !alloc_follow && (total > 6'(j));
-  end
-  assign ans_valid = {{(32 - NPORTS) {1'b0}}, ans_valid_in};
-  assign ans_pos = {{(32 - NPORTS) {1'b0}}, ans_pos_in};
-  assign ans_tag = {{((32 - NPORTS) * TAG_W) {1'b0}}, ans_tag_in};
+  logic [SLOTS-1:0] pending;
 
   jl_bf_reasm #(
       .RA_AW(RA_AW)
   ) dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .alloc_valid        (alloc_valid),
-      .alloc_slot         (alloc_slot),
-      .alloc_family       (alloc_family),
-      .alloc_prefix       (64'd0),
-      .alloc_short_valid  (alloc_short_valid),
-      .alloc_short_len    (5'd0),
-      .alloc_short_nh     (20'd0),
-      .alloc_uncorrectable(alloc_uncorrectable),
-      .alloc_queried      (alloc_queried),
-      .alloc_slot_valid   (slot_valid),
-      .alloc_follow       (alloc_follow),
-      .alloc_span         (alloc_span),
-      .alloc_total        (total),
-      .alloc_ready        (alloc_ready),
-      .alloc_id           (alloc_id),
-      .ans_valid          (ans_valid),
-      .ans_pos            (ans_pos),
-      .ans_tag            (ans_tag),
-      .prb_valid_q        (prb_valid_q),
-      .prb_slot_q         (prb_slot_q),
-      .prb_family_q       (),
-      .prb_prefix_q       (),
-      .prb_pos_q          (prb_pos_q),
-      .prb_short_valid_q  (),
-      .prb_short_len_q    (),
-      .prb_short_nh_q     (),
-      .rob_valid_q        (rob_valid_q),
-      .rob_slot_q         (rob_slot_q),
-      .rob_kind_q         (),
-      .rob_nh_q           (),
-      .rob_len_q          (),
-      .credit_ret_q       (credit_ret_q),
-      .stat_positives_q   (stat_positives_q),
-      .occupancy          (occupancy),
-      .pair               (pair),
-      .pending            (pending)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (alloc_valid),
+      .alloc_entry      (tail_q[RA_AW-1:0]),
+      .alloc_span       (span),
+      .alloc_total      (total),
+      .alloc_follow     (alloc_follow),
+      .alloc_queried    (queried),
+      .alloc_ctx        (ctx),
+      .ans_valid        (ans_valid),
+      .ans_pos          (ans_pos),
+      .ans_tag          (ans_tag),
+      .prb_valid_q      (prb_valid_q),
+      .prb_slot_q       (prb_slot_q),
+      .prb_family_q     (),
+      .prb_prefix_q     (),
+      .prb_pos_q        (prb_pos_q),
+      .prb_short_valid_q(),
+      .prb_short_len_q  (),
+      .prb_short_nh_q   (),
+      .rob_valid_q      (rob_valid_q),
+      .rob_slot_q       (rob_slot_q),
+      .rob_kind_q       (rob_kind_q),
+      .rob_nh_q         (),
+      .rob_len_q        (),
+      .credit_ret_q     (credit_ret_q),
+      .ecredit_ret_q    (ecredit_ret_q),
+      .stat_positives_q (stat_positives_q),
+      .occupancy        (occupancy),
+      .pair             (pair),
+      .pending          (pending)
   );
 
   // reset in the first cycle
@@ -99,137 +100,301 @@ module jl_bf_reasm_formal #(
     if (!started_q) assume (!rst_n);
   end
 
-  // Lookups are numbered in arrival order through their reorder slot. A
-  // lookup takes one entry per pass of eight queried lengths, and an
-  // uncorrectable one has none queried. The window only allocates on room.
-  logic [6:0] next_in_q;
-  logic [6:0] next_out_q;
-  assign alloc_slot = next_in_q;
+  function automatic logic [29:0] bases(logic [47:0] mask);
+    logic [29:0] result;
+    logic [ 5:0] above = '0;
+    for (int g = 5; g > 0; g--) begin
+      above = above + 6'($countones(mask[g*8+:8]));
+      result[(g-1)*6+:6] = above;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [1:0] kind_of(logic unc, logic sv);
+    return unc ? 2'd2 : (sv ? 2'd1 : 2'd0);
+  endfunction
+
+  // lookups allocated and not yet released, and entries reserved
+  logic [    7:0] live_q;
+  logic [    7:0] held_q;
+  logic [    1:0] released_now;
+
+  assign released_now = 2'(dut.ra_bypass) + (dut.ra_release ? 2'd1 + 2'(pair) : 2'd0);
+
+  // The pack register's contract: the entry pointer follows the spans,
+  // the entry credits leave room, and a follower comes only behind a lookup
+  // with the same non-empty queried lengths. The groups of eight above the
+  // first are queried whole or not at all, and the first group from its
+  // lowest bit up. This keeps the solver fast and still gives every count
+  // of lengths, so every span and a partly used last entry; task map covers
+  // the mapping of ranks to lengths for any mask.
+  logic [47:0] prev_queried_q;
   always @(*) begin
-    assume (!alloc_valid || alloc_ready);
-    assume (alloc_span == ((alloc_follow || total == 6'd0) ? 3'd1 : 3'(total[5:3]) +
-        3'(total[2:0] != 3'd0)));
-    assume (alloc_span <= 3'(DEPTH));
-    assume (!alloc_uncorrectable || alloc_queried == 48'd0);
-    assume (!alloc_follow || alloc_queried != 48'd0);
+    for (int g = 1; g < 6; g++) begin
+      assume (alloc_mask[g*8+:8] == 8'd0 || alloc_mask[g*8+:8] == 8'hFF);
+    end
+    assume ((alloc_mask[7:0] & (alloc_mask[7:0] + 8'd1)) == 8'd0);
+    if (alloc_valid) begin
+      assume (32'(held_q) + 32'(span) <= DEPTH);
+      assume (!alloc_follow || (queried != 48'd0 && queried == prev_queried_q));
+    end
   end
 
-  // outstanding slots, as the issue stage and the banks would leave them
-  logic [DEPTH*8-1:0] open_q;
-  logic [DEPTH*8-1:0] open_next;
-  logic [DEPTH*8-1:0] answered_now;
-  logic               double_answer;
+  // Answers only for pending slots, each once, and no sooner than three
+  // cycles after the allocation of the slot's entry (issue, bank read and
+  // test each take a cycle). Port p answers slot p of any entry, so a
+  // lookup of six entries can finish within the depth of the check.
+  logic [1:0] age_q[DEPTH];
+  logic [SLOTS-1:0] hit_now;
+  logic [SLOTS-1:0] set_now;
+  logic             double_answer;
   always @(*) begin
-    answered_now  = '0;
+    hit_now = '0;
+    set_now = '0;
     double_answer = 1'b0;
     for (int p = 0; p < NPORTS; p++) begin
       if (ans_valid_in[p]) begin
-        if (answered_now[ans_tag_in[p*TAG_W+:TAG_W]]) double_answer = 1'b1;
-        answered_now[ans_tag_in[p*TAG_W+:TAG_W]] = 1'b1;
+        if (hit_now[ans_tag_in[p*TAG_W+:TAG_W]]) double_answer = 1'b1;
+        hit_now[ans_tag_in[p*TAG_W+:TAG_W]] = 1'b1;
+        if (ans_pos_in[p]) set_now[ans_tag_in[p*TAG_W+:TAG_W]] = 1'b1;
       end
     end
-    // answers only for open slots, each once
     assume (!double_answer);
-    assume ((answered_now & ~open_q) == '0);
-    open_next = open_q & ~answered_now;
-    if (alloc_valid) begin
-      for (int k = 0; k < 8; k++) begin
-        if (k < alloc_span) begin
-          for (int j = 0; j < 8; j++) begin
-            open_next[((alloc_id + RA_AW'(k)) % DEPTH)*8+j] = !alloc_follow &&
-                (int'(total) > k * 8 + j);
-          end
-        end
-      end
+    for (int p = 0; p < NPORTS; p++) assume (ans_tag_in[p*TAG_W+:3] == 3'(p));
+    assume ((hit_now & ~pending) == '0);
+    for (int e = 0; e < DEPTH; e++) begin
+      if (age_q[e] < 2'd2) assume (hit_now[e*8+:8] == 8'd0);
     end
   end
 
-  // the released lookup's group of entries, as the model sees it
-  logic [RA_AW:0] model_head_q;
-  logic [    2:0] model_span[DEPTH];
-  logic           group_open;
-  logic           next_open;
-  logic [RA_AW-1:0] model_next;
+  // One lookup, chosen by pick at its allocation, is followed until its
+  // result leaves: its open and positive slots by rank, and the number of
+  // live lookups ahead of it.
+  localparam [1:0] C_IDLE = 2'd0;
+  localparam [1:0] C_WAIT = 2'd1;
+  localparam [1:0] C_OUT = 2'd2;
+  localparam [1:0] C_DONE = 2'd3;
+
+  logic [      1:0] c_state_q;
+  logic [      6:0] c_no_q;
+  logic [RA_AW-1:0] c_entry_q;
+  logic [      2:0] c_span_q;
+  logic             c_follow_q;
+  logic [      5:0] c_total_q;
+  logic [     47:0] c_queried_q;
+  logic             c_unc_q;
+  logic             c_sv_q;
+  logic [     47:0] c_open_q;
+  logic [     47:0] c_posr_q;
+  logic [      7:0] c_ahead_q;
+
+  // C's slots answered this cycle
+  logic [     47:0] c_hit;
+  logic [     47:0] c_set;
   always @(*) begin
-    model_next = model_head_q[RA_AW-1:0] + RA_AW'(model_span[model_head_q[RA_AW-1:0]]);
-    next_open = (open_q[model_next*8+:8] & ~answered_now[model_next*8+:8]) != 8'd0;
-    group_open = 1'b0;
-    for (int k = 0; k < 8; k++) begin
-      if (k < model_span[model_head_q[RA_AW-1:0]]) begin
-        if ((open_q[((model_head_q[RA_AW-1:0] + RA_AW'(k)) % DEPTH)*8+:8] &
-             ~answered_now[((model_head_q[RA_AW-1:0] + RA_AW'(k)) % DEPTH)*8+:8]) != 8'd0)
-          group_open = 1'b1;
-      end
+    for (int k = 0; k < 6; k++) begin
+      automatic logic [RA_AW-1:0] at = c_entry_q + RA_AW'(k);
+      c_hit[k*8+:8] = (k < c_span_q) ? hit_now[at*8+:8] : 8'd0;
+      c_set[k*8+:8] = (k < c_span_q) ? set_now[at*8+:8] : 8'd0;
     end
   end
 
-  logic        out_now;
-  logic [47:0] last_pos_q;
-  logic        last_follow_q;
-  logic [47:0] follow_expect_q;
-  logic [47:0] model_queried[DEPTH];
-  logic        model_follow[DEPTH];
-  logic [47:0] rel_queried_q;
-  logic        rel_follow_q;
-  logic [47:0] rel_last_q;
+  wire        c_alloc = alloc_valid && pick && c_state_q == C_IDLE;
+  wire [47:0] c_posr_now = c_posr_q | c_set;
+  wire        c_complete = (c_open_q & ~c_hit) == 48'd0;
+  wire        c_as_head = c_state_q == C_WAIT && c_ahead_q == 8'd0;
+  wire        c_as_next = c_state_q == C_WAIT && c_ahead_q == 8'd1;
+  wire        c_head_rel = c_as_head && dut.ra_release;
+  wire        c_pair_rel = c_as_next && pair;
+  wire        c_bypass = c_alloc && dut.ra_bypass;
+
+  // C's result as the stage gives it: the release register a cycle after
+  // release, the positive lengths a cycle later. A lookup paired with the
+  // head, or sent on in its allocation cycle, goes to jl_rob directly.
+  logic [1:0] c_rel_q;
+  logic       c_direct_q;
+  logic       c_prb_q;
+  logic [47:0] c_rel_posr_q;
+  logic [47:0] c_exp_pos_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_in_q    <= '0;
-      next_out_q   <= '0;
-      open_q       <= '0;
-      model_head_q <= '0;
-      last_pos_q   <= '0;
+      c_state_q <= C_IDLE;
+      c_rel_q   <= 2'd0;
     end else begin
-      open_q <= open_next;
-      if (alloc_valid) begin
-        next_in_q <= next_in_q + 7'd1;
-        model_span[alloc_id] <= alloc_span;
-        model_queried[alloc_id] <= alloc_queried;
-        model_follow[alloc_id] <= alloc_follow;
+      c_rel_q <= {c_rel_q[0], 1'b0};
+      if (c_alloc) begin
+        c_no_q      <= next_in_q;
+        c_entry_q   <= tail_q[RA_AW-1:0];
+        c_span_q    <= span;
+        c_follow_q  <= alloc_follow;
+        c_total_q   <= total;
+        c_queried_q <= queried;
+        c_unc_q     <= alloc_uncorrectable;
+        c_sv_q      <= alloc_short_valid;
+        c_posr_q    <= 48'd0;
+        for (int r = 0; r < 48; r++) c_open_q[r] <= !alloc_follow && (r < int'(total));
+        c_ahead_q <= live_q - 8'(released_now);
+        if (c_bypass) begin
+          c_state_q    <= C_OUT;
+          c_rel_q[0]   <= 1'b1;
+          c_direct_q   <= 1'b1;
+          c_prb_q      <= 1'b0;
+          c_rel_posr_q <= 48'd0;
+        end else begin
+          c_state_q <= C_WAIT;
+        end
+      end else if (c_state_q == C_WAIT) begin
+        c_open_q <= c_open_q & ~c_hit;
+        c_posr_q <= c_posr_now;
+        if (c_head_rel || c_pair_rel) begin
+          c_state_q    <= C_OUT;
+          c_rel_q[0]   <= 1'b1;
+          c_direct_q   <= c_pair_rel;
+          c_prb_q      <= c_head_rel && dut.ra_to_prb;
+          c_rel_posr_q <= c_posr_now;
+        end else begin
+          c_ahead_q <= c_ahead_q - 8'(released_now);
+        end
       end
-      if (dut.ra_release) begin
-        model_head_q  <= model_head_q + (RA_AW + 1)'(model_span[model_head_q[RA_AW-1:0]]) +
-            (RA_AW + 1)'(pair);
-        rel_queried_q <= model_queried[model_head_q[RA_AW-1:0]];
-        rel_follow_q  <= model_follow[model_head_q[RA_AW-1:0]];
-        rel_last_q    <= (prb_valid_q || rob_valid_q) ? (rob_valid_q ? 48'd0 : prb_pos_q) :
-            last_pos_q;
-      end
-      if (prb_valid_q || rob_valid_q) begin
-        next_out_q <= next_out_q + 7'(prb_valid_q) + 7'(rob_valid_q);
-        last_pos_q <= rob_valid_q ? 48'd0 : prb_pos_q;
+      if (c_rel_q[0]) begin
+        c_exp_pos_q <= dut.ra_pos_calc;
       end
     end
   end
 
-  // properties
+  // Outputs in release order. jl_rob is fed from the release register and
+  // jl_prb a cycle later, so the jl_rob port delayed by a cycle and the
+  // jl_prb port speak of the same release, the probe result first.
+  logic        rob_d_valid_q;
+  logic [ 6:0] rob_d_slot_q;
+  logic [ 1:0] rob_d_kind_q;
+  logic [ 6:0] out_no_q;
+  logic [47:0] last_out_q;
+
+  // running sums for the credit balances
+  logic [CW-1:0] total_sum_q;
+  logic [CW-1:0] span_sum_q;
+  logic [CW-1:0] pos_sum_q;
+  logic [CW-1:0] credit_sum_q;
+  logic [CW-1:0] ecredit_sum_q;
+  logic [CW-1:0] positives_sum_q;
+  logic [   2:0] quiet_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_in_q       <= '0;
+      tail_q          <= '0;
+      prev_queried_q  <= '0;
+      live_q          <= '0;
+      held_q          <= '0;
+      for (int e = 0; e < DEPTH; e++) age_q[e] <= 2'd3;
+      rob_d_valid_q   <= 1'b0;
+      out_no_q        <= '0;
+      last_out_q      <= '0;
+      total_sum_q     <= '0;
+      span_sum_q      <= '0;
+      pos_sum_q       <= '0;
+      credit_sum_q    <= '0;
+      ecredit_sum_q   <= '0;
+      positives_sum_q <= '0;
+      quiet_q         <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (alloc_valid && RA_AW'(e - int'(tail_q[RA_AW-1:0])) < RA_AW'(span)) age_q[e] <= 2'd0;
+        else if (age_q[e] != 2'd3) age_q[e] <= age_q[e] + 2'd1;
+      end
+      if (alloc_valid) begin
+        next_in_q      <= next_in_q + 7'd1;
+        tail_q         <= tail_q + (RA_AW + 1)'(span);
+        prev_queried_q <= queried;
+      end
+      live_q <= live_q + 8'(alloc_valid) - 8'(released_now);
+      held_q <= held_q + (alloc_valid ? 8'(span) : 8'd0) - 8'(ecredit_ret_q);
+      rob_d_valid_q <= rob_valid_q;
+      rob_d_slot_q <= rob_slot_q;
+      rob_d_kind_q <= rob_kind_q;
+      out_no_q <= out_no_q + 7'(prb_valid_q) + 7'(rob_d_valid_q);
+      if (rob_d_valid_q) last_out_q <= 48'd0;
+      else if (prb_valid_q) last_out_q <= prb_pos_q;
+      total_sum_q <= total_sum_q + (alloc_valid ? CW'(total) : '0);
+      span_sum_q <= span_sum_q + (alloc_valid ? CW'(span) : '0);
+      pos_sum_q <= pos_sum_q + (prb_valid_q ? CW'($countones(prb_pos_q)) : '0);
+      credit_sum_q <= credit_sum_q + CW'(credit_ret_q);
+      ecredit_sum_q <= ecredit_sum_q + CW'(ecredit_ret_q);
+      positives_sum_q <= positives_sum_q + CW'(stat_positives_q);
+      if (live_q != 8'd0 || alloc_valid || prb_valid_q || rob_valid_q) quiet_q <= '0;
+      else if (quiet_q != 3'd7) quiet_q <= quiet_q + 3'd1;
+    end
+  end
+
+  // where C stands in the aligned output stream
+  wire c_out_now = c_rel_q[1];
+  wire c_out_prb = c_out_now && c_prb_q;
+  wire c_out_rob = c_out_now && !c_prb_q;
+
   always @(*) begin
     if (rst_n && started_q) begin
-      // results in arrival order, each lookup once; a probe result beside a
-      // bypass result is the older one
-      a_order_prb : assert (!prb_valid_q || prb_slot_q == next_out_q);
-      a_order_rob : assert (!rob_valid_q || rob_slot_q == next_out_q + 7'(prb_valid_q));
-      // released only when none of its slots is open
-      a_complete : assert (!dut.ra_release || !group_open);
-      a_pair_complete : assert (!pair || (!next_open && model_span[model_next] == 3'd1));
-      a_head : assert (dut.ra_head_q == model_head_q);
-      a_pending : assert (dut.ra_pend_q == open_q);
-      // positives only at queried lengths; a follower repeats the lookup before it
-      a_pos_queried : assert (!prb_valid_q || (prb_pos_q & ~rel_queried_q) == 48'd0 ||
-          rel_follow_q);
-      a_follow : assert (!(prb_valid_q || rob_valid_q) || !rel_follow_q ||
-          (prb_valid_q ? prb_pos_q : 48'd0) == rel_last_q);
-      a_released_in : assert (7'(next_out_q - next_in_q) != 7'd1);
+      // results in arrival order, each lookup once
+      a_order_prb : assert (!prb_valid_q || prb_slot_q == out_no_q);
+      a_order_rob : assert (!rob_d_valid_q || rob_d_slot_q == out_no_q + 7'(prb_valid_q));
+      a_not_ahead : assert (7'(next_in_q - out_no_q) <= 7'(DEPTH + 2));
+      // ring state against the lookups in it
+      a_empty : assert ((dut.ra_head_q == dut.ra_tail_q) == (live_q == 8'd0));
+      a_tail : assert (dut.ra_tail_q == tail_q);
+      a_bypass : assert (dut.ra_bypass == (alloc_valid && live_q == 8'd0 && !alloc_follow && total == 6'd0));
+      a_ecredit_held : assert (held_q == 8'(occupancy) + 8'(ecredit_ret_q));
+      // the chosen lookup: at the head it is released exactly when none of
+      // its slots is open, counting this cycle's answers
+      a_c_head : assert (!c_as_head || dut.ra_head_q[RA_AW-1:0] == c_entry_q);
+      a_c_release : assert (!c_as_head || dut.ra_release == c_complete);
+      // behind the head it goes to jl_rob with it when it had all its
+      // answers and no positive slot at the start of the cycle
+      a_c_pair : assert (!(c_as_next && dut.ra_release) ||
+          pair == (dut.ra_to_prb && c_span_q == 3'd1 && !c_follow_q && c_open_q == 48'd0 &&
+                   c_posr_q == 48'd0));
+      // the release register holds C's record and positive slots
+      a_c_rel : assert (!c_rel_q[0] || c_direct_q || (dut.ra_rel_valid_q &&
+          dut.ra_rel_follow_q == c_follow_q && dut.ra_rel_queried_q == c_queried_q &&
+          (c_follow_q || c_total_q == 6'd0 || dut.ra_rel_base_q == bases(c_queried_q)) &&
+          (c_follow_q || dut.ra_rel_spos_q == c_rel_posr_q)));
+      // C's result: its port, its slot in the order, its positive lengths
+      a_c_port : assert (!c_out_now || c_follow_q || c_prb_q == (c_rel_posr_q != 48'd0));
+      a_c_prb : assert (!c_out_prb || (prb_valid_q && prb_slot_q == c_no_q &&
+          prb_pos_q == (c_follow_q ? last_out_q : c_exp_pos_q)));
+      a_c_rob : assert (!c_out_rob || (rob_d_valid_q && rob_d_slot_q == c_no_q &&
+          rob_d_kind_q == kind_of(c_unc_q, c_sv_q) && (!c_follow_q || last_out_q == 48'd0)));
+      a_c_prb_nonzero : assert (!prb_valid_q || prb_pos_q != 48'd0);
+      // credits balance once the stage is idle
+      a_credit : assert (quiet_q < 3'd4 || credit_sum_q == total_sum_q - pos_sum_q);
+      a_positives : assert (quiet_q < 3'd4 || positives_sum_q == pos_sum_q);
+      a_ecredit : assert (quiet_q < 3'd4 || ecredit_sum_q == span_sum_q);
+    end
+  end
+
+  // C's pending slots are the ones it has open
+  logic c_open_ok;
+  always @(*) begin
+    c_open_ok = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      automatic logic [RA_AW-1:0] at = c_entry_q + RA_AW'(k);
+      if (k < c_span_q && pending[at*8+:8] != c_open_q[k*8+:8]) c_open_ok = 1'b0;
+    end
+    if (rst_n && started_q) begin
+      a_c_open : assert (c_state_q != C_WAIT || c_open_ok);
     end
   end
 
   // reachability
   always @(*) begin
     if (rst_n && started_q) begin
-      c_two_pass : cover (dut.ra_release && dut.ra_span == 3'd2);
-      c_follow : cover (prb_valid_q && rel_follow_q);
       c_pair : cover (prb_valid_q && rob_valid_q);
-      c_full : cover (!alloc_ready && alloc_valid == 1'b0 && occupancy == (RA_AW + 1)'(DEPTH));
+      c_paired_chosen : cover (c_out_rob && c_direct_q && c_span_q == 3'd1 && c_total_q != 6'd0);
+      c_follow_prb : cover (c_out_prb && c_follow_q);
+      c_span3 : cover (c_out_prb && c_span_q == 3'd3);
+      c_full : cover (occupancy == (RA_AW + 1)'(DEPTH));
+      c_bypass_chosen : cover (c_bypass);
+      c_wrap : cover (dut.ra_head_q[RA_AW] && c_out_prb);
     end
   end
 
