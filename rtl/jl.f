@@ -13,9 +13,10 @@ rtl/jl_idx_bad.v
 rtl/jl_idx.v
 rtl/jl_bf_rank.v
 rtl/jl_bf_pack.v
-rtl/jl_bf_buf.v
+rtl/jl_bf_lanes.v
 rtl/jl_bf_issue.v
 rtl/jl_bf_bank.v
+rtl/jl_bf_poslen.v
 rtl/jl_bf_reasm.v
 rtl/jl_bf_perr.v
 rtl/jl_bf.v
