@@ -11,13 +11,16 @@ module jl_req_formal (
     input logic [10:0] probe_pool,
 
     input logic       rob_free,
-    input logic       buf_free,
     input logic [6:0] bf_ret,
     input logic [7:0] prb_ret,
+    input logic [8:0] bf_qret,
+    input logic [3:0] bf_eret,
     input logic       hold_req
 );
 
   localparam [11:0] POOL_MIN = 12'd48;
+  localparam [9:0] QCREDITS = 10'd320;
+  localparam [6:0] ECREDITS = 7'd64;
   localparam int FAM_BIT = 144;
 
   logic        lkp_ready;
@@ -52,10 +55,8 @@ module jl_req_formal (
       .rob_req_free_valid   (rob_free),
       .bf_req_pcredit_ret   (bf_ret),
       .prb_req_pcredit_ret  (prb_ret),
-      .bf_req_buf_free      (buf_free),
-      .bf_req_replay_valid  (1'b0),
-      .bf_req_replay_family (1'b0),
-      .bf_req_replay_prefix (64'd0),
+      .bf_req_qcredit_ret   (bf_qret),
+      .bf_req_ecredit_ret   (bf_eret),
       .req_idx_rd_valid     (idx_valid),
       .req_idx_rd_family    (idx_family),
       .req_idx_rd_top16     (idx_top16),
@@ -72,7 +73,6 @@ module jl_req_formal (
       .req_bf_prefix        (bf_prefix),
       .req_bf_hash          (),
       .req_bf_same          (),
-      .req_bf_replay        (),
       .req_stat_accept      (stat[0]),
       .req_stat_hold        (stat[1]),
       .req_stat_stall_slot  (stat[2]),
@@ -83,6 +83,8 @@ module jl_req_formal (
   wire        accept = lkp_valid && lkp_ready;
   wire        family = lkp_data[FAM_BIT];
   wire [11:0] reserve = !accept ? 12'd0 : (family ? 12'd48 : 12'd16);
+  wire [ 9:0] qreserve = !accept ? 10'd0 : (family ? 10'd48 : 10'd16);
+  wire [ 6:0] ereserve = !accept ? 7'd0 : (family ? 7'd6 : 7'd2);
   wire [11:0] pool_eff = ({1'b0, probe_pool} < POOL_MIN) ? POOL_MIN : {1'b0, probe_pool};
   wire [ 8:0] share = (write_share < 8'd2) ? 9'd2 : {1'b0, write_share};
   wire [ 8:0] returned = 9'(bf_ret) + 9'(prb_ret);
@@ -98,18 +100,21 @@ module jl_req_formal (
 
   // what has been taken and not yet given back
   logic [ 8:0] slots_taken_q;
-  logic [ 3:0] bufs_taken_q;
+  logic [ 9:0] qcredits_taken_q;
+  logic [ 6:0] ecredits_taken_q;
   logic [12:0] work_taken_q;
   logic [10:0] pool_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slots_taken_q <= '0;
-      bufs_taken_q  <= '0;
+      qcredits_taken_q <= '0;
+      ecredits_taken_q <= '0;
       work_taken_q  <= '0;
     end else begin
       slots_taken_q <= slots_taken_q + 9'(accept) - 9'(rob_free);
-      bufs_taken_q  <= bufs_taken_q + 4'(accept) - 4'(buf_free);
+      qcredits_taken_q <= qcredits_taken_q + qreserve - 10'(bf_qret);
+      ecredits_taken_q <= ecredits_taken_q + ereserve - 7'(bf_eret);
       work_taken_q  <= work_taken_q + 13'(reserve) - 13'(returned);
     end
   end
@@ -127,10 +132,11 @@ module jl_req_formal (
   // pool changes only while intake is off and nothing is in flight.
   always @(*) begin
     if (!rst_n) begin
-      assume (!rob_free && !buf_free && bf_ret == '0 && prb_ret == '0);
+      assume (!rob_free && bf_ret == '0 && prb_ret == '0 && bf_qret == '0 && bf_eret == '0);
     end
     if (rob_free) assume (slots_taken_q != '0);
-    if (buf_free) assume (bufs_taken_q != '0);
+    assume (10'(bf_qret) <= qcredits_taken_q);
+    assume (7'(bf_eret) <= ecredits_taken_q);
     assume (13'(returned) <= work_taken_q);
     if (started_q && probe_pool != pool_q) begin
       assume (!lkp_enable && work_taken_q == '0 && dut.req_ret_q == '0);
@@ -174,9 +180,12 @@ module jl_req_formal (
       a_slots_exact : assert (9'(dut.req_inflight_q) == slots_taken_q);
       a_slots_limit : assert (slots_taken_q <= 9'd128);
       a_slots_full : assert (slots_taken_q != 9'd128 || !lkp_ready);
-      a_buf_exact : assert (dut.req_buf_q + bufs_taken_q == 4'd8);
-      a_buf_limit : assert (bufs_taken_q <= 4'd8);
-      a_buf_full : assert (bufs_taken_q != 4'd8 || !lkp_ready);
+      a_qcredit_exact : assert (11'(dut.req_qfree_q) + 11'(qcredits_taken_q) == 11'(QCREDITS));
+      a_qcredit_limit : assert (qcredits_taken_q <= QCREDITS);
+      a_qcredit_short : assert (dut.req_qfree_q >= 9'd48 || !lkp_ready);
+      a_ecredit_exact : assert (8'(dut.req_efree_q) + 8'(ecredits_taken_q) == 8'(ECREDITS));
+      a_ecredit_limit : assert (ecredits_taken_q <= ECREDITS);
+      a_ecredit_short : assert (dut.req_efree_q >= 7'd6 || !lkp_ready);
       a_work_exact : assert (13'(dut.req_outstanding_q) == work_taken_q + 13'(dut.req_ret_q));
       a_work_no_underflow : assert (dut.req_outstanding_q >= 12'(dut.req_ret_q));
       a_work_limit : assert (dut.req_outstanding_q <= pool_eff);
@@ -213,8 +222,9 @@ module jl_req_formal (
     if (rst_n && started_q) begin
       c_held : cover (dut.req_held && lkp_valid && lkp_enable);
       c_held_twice : cover (dut.req_held && since_q == share && write_share == 8'd3);
-      c_work_full : cover (work_taken_q != 13'd0 && lkp_valid && lkp_enable && !lkp_ready && slots_taken_q < 9'd128 && bufs_taken_q < 4'd8 && !hold_req);
-      c_buf_full : cover (bufs_taken_q == 4'd8 && lkp_valid);
+      c_work_full : cover (work_taken_q != 13'd0 && lkp_valid && lkp_enable && !lkp_ready && slots_taken_q < 9'd128 && dut.req_qfree_q >= 9'd48 && dut.req_efree_q >= 7'd6 && !hold_req);
+      c_qcredit_short : cover (lkp_valid && lkp_enable && dut.req_qfree_q < 9'd48);
+      c_ecredit_short : cover (lkp_valid && lkp_enable && dut.req_efree_q < 7'd6 && dut.req_qfree_q >= 9'd48);
       c_work_at_pool : cover (dut.req_outstanding_q == pool_eff && probe_pool == 11'd100);
       c_accept_after_return : cover (accept && family && work_taken_q > 13'd40);
     end

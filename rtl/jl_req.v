@@ -1,13 +1,11 @@
-// Lookup intake. A request is accepted when a reorder slot, a jl_bf buffer
-// credit and enough probe-work credits are free, and the cycle is not held
-// for the index engine. In the cycle after acceptance (s1) we allocate the
-// slot in jl_rob and read the index, and over s2 to s4 one prefix-XOR network
-// over the seed rows gives the filter hash of every candidate length, so the
-// descriptor reaches jl_bf together with the index result. Beside it we tell
-// jl_bf at which lengths the lookup repeats the one accepted before it, with
-// no engine write request in between. For a lookup with more than eight
-// queried lengths jl_bf asks for its hashes again: we refuse intake for that
-// cycle and send the replayed prefix down the hash stages in the gap.
+// Lookup intake. A request is accepted when a reorder slot, enough
+// probe-work credits and enough jl_bf query and entry credits are free, and
+// the cycle is not held for the index engine. In the cycle after acceptance
+// (s1) we allocate the slot in jl_rob and read the index, and over s2 to s4
+// one prefix-XOR network over the seed rows gives the filter hash of every
+// candidate length, so the descriptor reaches jl_bf together with the index
+// result. Beside it we tell jl_bf at which lengths the lookup repeats the
+// one accepted before it, with no engine write request in between.
 module jl_req (
     input wire clk,
     input wire rst_n,
@@ -29,11 +27,8 @@ module jl_req (
 
     input wire [6:0] bf_req_pcredit_ret,
     input wire [7:0] prb_req_pcredit_ret,
-    input wire       bf_req_buf_free,
-
-    input wire        bf_req_replay_valid,
-    input wire        bf_req_replay_family,
-    input wire [63:0] bf_req_replay_prefix,
+    input wire [8:0] bf_req_qcredit_ret,
+    input wire [3:0] bf_req_ecredit_ret,
 
     output wire        req_idx_rd_valid,
     output wire        req_idx_rd_family,
@@ -53,7 +48,6 @@ module jl_req (
     output wire [       63:0] req_bf_prefix,
     output wire [(48*53)-1:0] req_bf_hash,
     output wire [       47:0] req_bf_same,
-    output wire               req_bf_replay,
 
     output wire req_stat_accept,
     output wire req_stat_hold,
@@ -70,8 +64,17 @@ module jl_req (
   localparam HW = JL_H_BF_W;
   localparam GROUP = 16;
   localparam CNT_W = 8;
-  localparam BUF_W = 4;
-  localparam [BUF_W-1:0] BUF_CREDITS = 4'd8;
+  localparam QFREE_W = 9;
+  localparam EFREE_W = JL_BF_RA_AW + 1;
+  localparam ERET_W = 4;
+  localparam [QFREE_W-1:0] QCREDITS = JL_BF_QCREDITS;
+  localparam [QFREE_W-1:0] QCREDIT_MIN = JL_BF_QCREDIT_MIN;
+  localparam [QFREE_W-1:0] QRESERVE_V4 = JL_BF_QRESERVE_V4;
+  localparam [QFREE_W-1:0] QRESERVE_V6 = JL_BF_QRESERVE_V6;
+  localparam [EFREE_W-1:0] ECREDITS = JL_BF_ECREDITS;
+  localparam [EFREE_W-1:0] ECREDIT_MIN = JL_BF_ECREDIT_MIN;
+  localparam [EFREE_W-1:0] ERESERVE_V4 = JL_BF_ERESERVE_V4;
+  localparam [EFREE_W-1:0] ERESERVE_V6 = JL_BF_ERESERVE_V6;
   localparam OUT_W = JL_POOL_W + 1;
   localparam HEAD_W = OUT_W + 2;
   localparam RET_W = 9;
@@ -95,7 +98,8 @@ module jl_req (
 
   // credit and hold state
   reg  [    CNT_W-1:0] req_inflight_q;
-  reg  [    BUF_W-1:0] req_buf_q;
+  reg  [  QFREE_W-1:0] req_qfree_q;
+  reg  [  EFREE_W-1:0] req_efree_q;
   reg  [    OUT_W-1:0] req_outstanding_q;
   reg  [    RET_W-1:0] req_ret_q;
   reg  [    OUT_W-1:0] req_limit_q;
@@ -104,15 +108,14 @@ module jl_req (
   reg  [JL_SLOT_W-1:0] req_slot_q;
 
   wire                 req_slot_ok = !req_inflight_q[CNT_W-1];
-  wire                 req_buf_ok = (req_buf_q != {BUF_W{1'b0}});
+  wire                 req_filter_ok = (req_qfree_q >= QCREDIT_MIN) && (req_efree_q >= ECREDIT_MIN);
   wire [          7:0] req_share = (csr_write_share < SHARE_MIN) ? SHARE_MIN : csr_write_share;
   wire                 req_hold_ok = (req_since_q >= req_share);
   wire                 req_held = idx_req_hold_req && req_hold_ok;
   wire                 req_ready;
   wire                 req_accept;
 
-  assign req_ready = csr_lkp_enable && req_slot_ok && req_buf_ok && req_credit_ok_q && !req_held &&
-      !bf_req_replay_valid;
+  assign req_ready = csr_lkp_enable && req_slot_ok && req_filter_ok && req_credit_ok_q && !req_held;
   assign req_accept = s_lkp_tvalid && req_ready;
   assign s_lkp_tready = req_ready;
 
@@ -138,11 +141,21 @@ module jl_req (
 
   wire req_limit_same = ({1'b0, req_pool_limit} == req_limit_q);
 
+  // Filter credits taken by this cycle's acceptance. The returns go
+  // straight into the free counts, which are the registers the intake
+  // compares. Holding them in a return register first, as the probe-work
+  // returns are, would keep every reservation a cycle longer, and a stream
+  // of half IPv6 lookups would then stall on query credits about one cycle
+  // in twenty.
+  wire [QFREE_W-1:0] req_qtake = !req_accept ? {QFREE_W{1'b0}} : (in_family ? QRESERVE_V6 : QRESERVE_V4);
+  wire [EFREE_W-1:0] req_etake = !req_accept ? {EFREE_W{1'b0}} : (in_family ? ERESERVE_V6 : ERESERVE_V4);
+
   // credits, slot and hold spacing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_inflight_q    <= {CNT_W{1'b0}};
-      req_buf_q         <= BUF_CREDITS;
+      req_qfree_q       <= QCREDITS;
+      req_efree_q       <= ECREDITS;
       req_outstanding_q <= {OUT_W{1'b0}};
       req_ret_q         <= {RET_W{1'b0}};
       req_limit_q       <= {OUT_W{1'b0}};
@@ -152,8 +165,8 @@ module jl_req (
     end else begin
       req_inflight_q <= req_inflight_q + {{(CNT_W - 1) {1'b0}}, req_accept} -
           {{(CNT_W - 1) {1'b0}}, rob_req_free_valid};
-      req_buf_q <= req_buf_q - {{(BUF_W - 1) {1'b0}}, req_accept} +
-          {{(BUF_W - 1) {1'b0}}, bf_req_buf_free};
+      req_qfree_q <= req_qfree_q - req_qtake + bf_req_qcredit_ret;
+      req_efree_q <= req_efree_q - req_etake + {{(EFREE_W - ERET_W) {1'b0}}, bf_req_ecredit_ret};
       req_outstanding_q <= req_outstanding_next;
       req_ret_q <= {2'b00, bf_req_pcredit_ret} + {1'b0, prb_req_pcredit_ret};
       req_limit_q <= {1'b0, req_pool_limit};
@@ -195,7 +208,7 @@ module jl_req (
       req_stat_hold_q   <= req_held;
       req_stat_slot_q   <= s_lkp_tvalid && !req_slot_ok;
       req_stat_credit_q <= s_lkp_tvalid && req_slot_ok && !req_credit_ok_q;
-      req_stat_buf_q    <= s_lkp_tvalid && req_slot_ok && req_credit_ok_q && !req_buf_ok;
+      req_stat_buf_q    <= s_lkp_tvalid && req_slot_ok && req_credit_ok_q && !req_filter_ok;
     end
   end
 
@@ -230,30 +243,18 @@ module jl_req (
   reg req_valid_s2;
   reg req_valid_s3;
   reg req_valid_s4;
-  reg req_replay_s1;
-  reg req_replay_s2;
-  reg req_replay_s3;
-  reg req_replay_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_s1  <= 1'b0;
-      req_valid_s2  <= 1'b0;
-      req_valid_s3  <= 1'b0;
-      req_valid_s4  <= 1'b0;
-      req_replay_s1 <= 1'b0;
-      req_replay_s2 <= 1'b0;
-      req_replay_s3 <= 1'b0;
-      req_replay_s4 <= 1'b0;
+      req_valid_s1 <= 1'b0;
+      req_valid_s2 <= 1'b0;
+      req_valid_s3 <= 1'b0;
+      req_valid_s4 <= 1'b0;
     end else begin
-      req_valid_s1  <= req_accept;
-      req_valid_s2  <= req_valid_s1;
-      req_valid_s3  <= req_valid_s2;
-      req_valid_s4  <= req_valid_s3;
-      req_replay_s1 <= bf_req_replay_valid;
-      req_replay_s2 <= req_replay_s1;
-      req_replay_s3 <= req_replay_s2;
-      req_replay_s4 <= req_replay_s3;
+      req_valid_s1 <= req_accept;
+      req_valid_s2 <= req_valid_s1;
+      req_valid_s3 <= req_valid_s2;
+      req_valid_s4 <= req_valid_s3;
     end
   end
 
@@ -282,23 +283,20 @@ module jl_req (
       req_family_s1 <= in_family;
       req_prefix_s1 <= in_prefix;
       req_clean_s1  <= req_clean;
-    end else if (bf_req_replay_valid) begin
-      req_family_s1 <= bf_req_replay_family;
-      req_prefix_s1 <= bf_req_replay_prefix;
     end
-    if (req_valid_s1 || req_replay_s1) begin
+    if (req_valid_s1) begin
       req_slot_s2   <= req_slot_s1;
       req_family_s2 <= req_family_s1;
       req_prefix_s2 <= req_prefix_s1;
       req_clean_s2  <= req_clean_s1;
     end
-    if (req_valid_s2 || req_replay_s2) begin
+    if (req_valid_s2) begin
       req_slot_s3   <= req_slot_s2;
       req_family_s3 <= req_family_s2;
       req_prefix_s3 <= req_prefix_s2;
       req_clean_s3  <= req_clean_s2;
     end
-    if (req_valid_s3 || req_replay_s3) begin
+    if (req_valid_s3) begin
       req_slot_s4   <= req_slot_s3;
       req_family_s4 <= req_family_s3;
       req_prefix_s4 <= req_prefix_s3;
@@ -453,14 +451,14 @@ module jl_req (
 
   // Same-lookup compare at s3 against the lookup that passed s3 before.
   // Bit i is set when the prefixes agree on their top 17 + i bits.
-  reg                 req_last_valid_q;
-  reg                 req_last_family_q;
-  reg [ JL_PFX_W-1:0] req_last_prefix_q;
-  reg [JL_NLONG-1:0]  req_same;
-  reg [JL_NLONG-1:0]  req_same_s4;
-  reg [ JL_PFX_W-1:0] req_differ;
-  reg                 req_agree;
-  integer             n;
+  reg                    req_last_valid_q;
+  reg                    req_last_family_q;
+  reg     [JL_PFX_W-1:0] req_last_prefix_q;
+  reg     [JL_NLONG-1:0] req_same;
+  reg     [JL_NLONG-1:0] req_same_s4;
+  reg     [JL_PFX_W-1:0] req_differ;
+  reg                    req_agree;
+  integer                n;
 
   always @* begin
     req_differ = req_prefix_s3 ^ req_last_prefix_q;
@@ -492,7 +490,6 @@ module jl_req (
 
   assign req_bf_valid  = req_valid_s4;
   assign req_bf_same   = req_same_s4;
-  assign req_bf_replay = req_replay_s4;
   assign req_bf_slot   = req_slot_s4;
   assign req_bf_family = req_family_s4;
   assign req_bf_prefix = req_prefix_s4;
