@@ -86,176 +86,173 @@ module jl_top #(
     output wire irq
 );
 
-`include "jl_defs.vh"
+  `include "jl_defs.vh"
 
-  wire rst_sync_n;
+  wire                               rst_sync_n;
 
   // configuration
-  wire                          csr_lkp_enable;
-  wire                          csr_upd_enable;
-  wire                          csr_init_start;
-  wire                          csr_init_skip_cnt;
-  wire [         JL_NH_W-1:0]   csr_default_nh_v4;
-  wire [         JL_NH_W-1:0]   csr_default_nh_v6;
-  wire [                 7:0]   csr_write_share;
-  wire [                 5:0]   csr_kick_limit;
-  wire [       JL_POOL_W-1:0]   csr_probe_pool;
-  wire [       JL_AXI_AW-1:0]   csr_fcnt_base;
-  wire [       JL_AXI_AW-1:0]   csr_lcnt_base;
-  wire [       JL_SEED_W-1:0]   csr_seed;
+  wire                               csr_lkp_enable;
+  wire                               csr_upd_enable;
+  wire                               csr_init_start;
+  wire                               csr_init_skip_cnt;
+  wire [                JL_NH_W-1:0] csr_default_nh_v4;
+  wire [                JL_NH_W-1:0] csr_default_nh_v6;
+  wire [                        7:0] csr_write_share;
+  wire [                        5:0] csr_kick_limit;
+  wire [              JL_POOL_W-1:0] csr_probe_pool;
+  wire [              JL_AXI_AW-1:0] csr_fcnt_base;
+  wire [              JL_AXI_AW-1:0] csr_lcnt_base;
+  wire [              JL_SEED_W-1:0] csr_seed;
 
   // engine state for the register file
-  wire                          upd_csr_init_busy;
-  wire                          upd_csr_init_done;
-  wire                          upd_csr_busy;
-  wire                          upd_csr_cnt_stale;
+  wire                               upd_csr_init_busy;
+  wire                               upd_csr_init_done;
+  wire                               upd_csr_busy;
+  wire                               upd_csr_cnt_stale;
 
   // reorder slots
-  wire                          req_rob_alloc_valid;
-  wire [       JL_SLOT_W-1:0]   req_rob_alloc_slot;
-  wire [        JL_TAG_W-1:0]   req_rob_alloc_tag;
-  wire                          req_rob_alloc_family;
-  wire                          rob_req_free_valid;
-  wire [       JL_SLOT_W-1:0]   rob_prb_head;
-  wire [        JL_SLOTS-1:0]   rob_upd_pending;
+  wire                               req_rob_alloc_valid;
+  wire [              JL_SLOT_W-1:0] req_rob_alloc_slot;
+  wire [               JL_TAG_W-1:0] req_rob_alloc_tag;
+  wire                               req_rob_alloc_family;
+  wire                               rob_req_free_valid;
+  wire [              JL_SLOT_W-1:0] rob_prb_head;
+  wire [               JL_SLOTS-1:0] rob_upd_pending;
 
-  // probe-work and buffer credits
-  wire [                 6:0]   bf_req_pcredit_ret;
-  wire [                 7:0]   prb_req_pcredit_ret;
-  wire                          bf_req_buf_free;
+  // probe-work and filter credits
+  wire [                        6:0] bf_req_pcredit_ret;
+  wire [                        7:0] prb_req_pcredit_ret;
+  wire [                        8:0] bf_req_qcredit_ret;
+  wire [                        3:0] bf_req_ecredit_ret;
 
   // index reads
-  wire                          req_idx_rd_valid;
-  wire                          req_idx_rd_family;
-  wire [        JL_TOP_W-1:0]   req_idx_rd_top16;
-  wire                          idx_req_hold_req;
+  wire                               req_idx_rd_valid;
+  wire                               req_idx_rd_family;
+  wire [               JL_TOP_W-1:0] req_idx_rd_top16;
+  wire                               idx_req_hold_req;
 
   // lookup descriptor and index result into jl_bf
-  wire                          req_bf_valid;
-  wire [       JL_SLOT_W-1:0]   req_bf_slot;
-  wire                          req_bf_family;
-  wire [        JL_PFX_W-1:0]   req_bf_prefix;
-  wire [JL_NLONG*JL_H_BF_W-1:0] req_bf_hash;
-  wire [        JL_NLONG-1:0]   req_bf_same;
-  wire                          req_bf_replay;
-  wire                          bf_req_replay_valid;
-  wire                          bf_req_replay_family;
-  wire [        JL_PFX_W-1:0]   bf_req_replay_prefix;
-  wire                          idx_bf_valid;
-  wire                          idx_bf_short_valid;
-  wire [       JL_SLEN_W-1:0]   idx_bf_short_len;
-  wire [         JL_NH_W-1:0]   idx_bf_short_nh;
-  wire [        JL_NLONG-1:0]   idx_bf_mask;
-  wire                          idx_bf_uncorrectable;
+  wire                               req_bf_valid;
+  wire [              JL_SLOT_W-1:0] req_bf_slot;
+  wire                               req_bf_family;
+  wire [               JL_PFX_W-1:0] req_bf_prefix;
+  wire [     JL_NLONG*JL_H_BF_W-1:0] req_bf_hash;
+  wire [               JL_NLONG-1:0] req_bf_same;
+  wire                               idx_bf_valid;
+  wire                               idx_bf_short_valid;
+  wire [              JL_SLEN_W-1:0] idx_bf_short_len;
+  wire [                JL_NH_W-1:0] idx_bf_short_nh;
+  wire [               JL_NLONG-1:0] idx_bf_mask;
+  wire                               idx_bf_uncorrectable;
 
   // lookups with positive lengths into jl_prb
-  wire                          bf_prb_valid;
-  wire [       JL_SLOT_W-1:0]   bf_prb_slot;
-  wire                          bf_prb_family;
-  wire [        JL_PFX_W-1:0]   bf_prb_prefix;
-  wire [        JL_NLONG-1:0]   bf_prb_pos;
-  wire                          bf_prb_short_valid;
-  wire [       JL_SLEN_W-1:0]   bf_prb_short_len;
-  wire [         JL_NH_W-1:0]   bf_prb_short_nh;
+  wire                               bf_prb_valid;
+  wire [              JL_SLOT_W-1:0] bf_prb_slot;
+  wire                               bf_prb_family;
+  wire [               JL_PFX_W-1:0] bf_prb_prefix;
+  wire [               JL_NLONG-1:0] bf_prb_pos;
+  wire                               bf_prb_short_valid;
+  wire [              JL_SLEN_W-1:0] bf_prb_short_len;
+  wire [                JL_NH_W-1:0] bf_prb_short_nh;
 
   // results into jl_rob
-  wire                          bf_rob_valid;
-  wire [       JL_SLOT_W-1:0]   bf_rob_slot;
-  wire [       JL_KIND_W-1:0]   bf_rob_kind;
-  wire [         JL_NH_W-1:0]   bf_rob_nh;
-  wire [        JL_LEN_W-1:0]   bf_rob_len;
-  wire                          prb_rob0_valid;
-  wire [       JL_SLOT_W-1:0]   prb_rob0_slot;
-  wire [       JL_KIND_W-1:0]   prb_rob0_kind;
-  wire [         JL_NH_W-1:0]   prb_rob0_nh;
-  wire [        JL_LEN_W-1:0]   prb_rob0_len;
-  wire                          prb_rob1_valid;
-  wire [       JL_SLOT_W-1:0]   prb_rob1_slot;
-  wire [       JL_KIND_W-1:0]   prb_rob1_kind;
-  wire [         JL_NH_W-1:0]   prb_rob1_nh;
-  wire [        JL_LEN_W-1:0]   prb_rob1_len;
+  wire                               bf_rob_valid;
+  wire [              JL_SLOT_W-1:0] bf_rob_slot;
+  wire [              JL_KIND_W-1:0] bf_rob_kind;
+  wire [                JL_NH_W-1:0] bf_rob_nh;
+  wire [               JL_LEN_W-1:0] bf_rob_len;
+  wire                               prb_rob0_valid;
+  wire [              JL_SLOT_W-1:0] prb_rob0_slot;
+  wire [              JL_KIND_W-1:0] prb_rob0_kind;
+  wire [                JL_NH_W-1:0] prb_rob0_nh;
+  wire [               JL_LEN_W-1:0] prb_rob0_len;
+  wire                               prb_rob1_valid;
+  wire [              JL_SLOT_W-1:0] prb_rob1_slot;
+  wire [              JL_KIND_W-1:0] prb_rob1_kind;
+  wire [                JL_NH_W-1:0] prb_rob1_nh;
+  wire [               JL_LEN_W-1:0] prb_rob1_len;
 
   // engine port of jl_idx
-  wire                          upd_idx_op_req;
-  wire [        JL_IOP_W-1:0]   upd_idx_op_code;
-  wire                          upd_idx_op_family;
-  wire [        JL_TOP_W-1:0]   upd_idx_op_top16;
-  wire [          JL_TOP_W:0]   upd_idx_op_count;
-  wire [       JL_SLEN_W-1:0]   upd_idx_op_len;
-  wire [         JL_NH_W-1:0]   upd_idx_op_nh;
-  wire                          upd_idx_op_cover_valid;
-  wire [       JL_SLEN_W-1:0]   upd_idx_op_cover_len;
-  wire [         JL_NH_W-1:0]   upd_idx_op_cover_nh;
-  wire [       JL_LIDX_W-1:0]   upd_idx_op_mask_idx;
-  wire                          idx_upd_op_done;
-  wire [        JL_NLONG-1:0]   upd_idx_op_mask;
-  wire                          idx_upd_op_bad;
-  wire                          idx_upd_bad_valid;
-  wire                          upd_idx_bad_ready;
-  wire                          idx_upd_bad_family;
-  wire [        JL_TOP_W-1:0]   idx_upd_bad_top16;
+  wire                               upd_idx_op_req;
+  wire [               JL_IOP_W-1:0] upd_idx_op_code;
+  wire                               upd_idx_op_family;
+  wire [               JL_TOP_W-1:0] upd_idx_op_top16;
+  wire [                 JL_TOP_W:0] upd_idx_op_count;
+  wire [              JL_SLEN_W-1:0] upd_idx_op_len;
+  wire [                JL_NH_W-1:0] upd_idx_op_nh;
+  wire                               upd_idx_op_cover_valid;
+  wire [              JL_SLEN_W-1:0] upd_idx_op_cover_len;
+  wire [                JL_NH_W-1:0] upd_idx_op_cover_nh;
+  wire [              JL_LIDX_W-1:0] upd_idx_op_mask_idx;
+  wire                               idx_upd_op_done;
+  wire [               JL_NLONG-1:0] upd_idx_op_mask;
+  wire                               idx_upd_op_bad;
+  wire                               idx_upd_bad_valid;
+  wire                               upd_idx_bad_ready;
+  wire                               idx_upd_bad_family;
+  wire [               JL_TOP_W-1:0] idx_upd_bad_top16;
 
   // engine port of jl_bf
-  wire                          upd_bf_init_req;
-  wire                          bf_upd_init_done;
-  wire                          upd_bf_wr_req;
-  wire [     JL_BF_BANK_W-1:0]  upd_bf_wr_bank;
-  wire [       BF_WORD_AW-1:0]  upd_bf_wr_word;
-  wire [     JL_BF_WORD_W-1:0]  upd_bf_wr_data;
-  wire                          bf_upd_wr_done;
-  wire                          bf_upd_perr_valid;
-  wire                          upd_bf_perr_ready;
-  wire [     JL_BF_BANK_W-1:0]  bf_upd_perr_bank;
-  wire [       BF_WORD_AW-1:0]  bf_upd_perr_word;
+  wire                               upd_bf_init_req;
+  wire                               bf_upd_init_done;
+  wire                               upd_bf_wr_req;
+  wire [           JL_BF_BANK_W-1:0] upd_bf_wr_bank;
+  wire [             BF_WORD_AW-1:0] upd_bf_wr_word;
+  wire [           JL_BF_WORD_W-1:0] upd_bf_wr_data;
+  wire                               bf_upd_wr_done;
+  wire                               bf_upd_perr_valid;
+  wire                               upd_bf_perr_ready;
+  wire [           JL_BF_BANK_W-1:0] bf_upd_perr_bank;
+  wire [             BF_WORD_AW-1:0] bf_upd_perr_word;
 
   // engine port of jl_prb
-  wire                          upd_prb_init_req;
-  wire                          prb_upd_init_done;
-  wire                          upd_prb_req;
-  wire                          upd_prb_write;
-  wire [     JL_HT_BANK_W-1:0]  upd_prb_bank;
-  wire [     HT_BUCKET_AW-1:0]  upd_prb_bucket;
-  wire [      JL_HT_WAY_W-1:0]  upd_prb_way;
-  wire [     JL_HT_DATA_W-1:0]  upd_prb_wdata;
-  wire                          prb_upd_done;
+  wire                               upd_prb_init_req;
+  wire                               prb_upd_init_done;
+  wire                               upd_prb_req;
+  wire                               upd_prb_write;
+  wire [           JL_HT_BANK_W-1:0] upd_prb_bank;
+  wire [           HT_BUCKET_AW-1:0] upd_prb_bucket;
+  wire [            JL_HT_WAY_W-1:0] upd_prb_way;
+  wire [           JL_HT_DATA_W-1:0] upd_prb_wdata;
+  wire                               prb_upd_done;
   wire [JL_HT_WAYS*JL_HT_DATA_W-1:0] prb_upd_rdata;
-  wire [       JL_HT_WAYS-1:0]  prb_upd_rerr;
+  wire [             JL_HT_WAYS-1:0] prb_upd_rerr;
 
   // error records
-  wire                          idx_err_valid;
-  wire [                63:0]   idx_err_rec;
-  wire                          bf_err_valid;
-  wire [                63:0]   bf_err_rec;
-  wire [                 5:0]   bf_err_drops;
-  wire                          prb_err_valid;
-  wire [                63:0]   prb_err_rec;
-  wire                          upd_err_valid;
-  wire [                63:0]   upd_err_rec;
-  wire [                 1:0]   idx_err_drop_corr;
-  wire [                 1:0]   idx_err_drop_uncorr;
-  wire [                 4:0]   prb_err_drop_corr;
-  wire [                 4:0]   prb_err_drop_uncorr;
+  wire                               idx_err_valid;
+  wire [                       63:0] idx_err_rec;
+  wire                               bf_err_valid;
+  wire [                       63:0] bf_err_rec;
+  wire [                        5:0] bf_err_drops;
+  wire                               prb_err_valid;
+  wire [                       63:0] prb_err_rec;
+  wire                               upd_err_valid;
+  wire [                       63:0] upd_err_rec;
+  wire [                        1:0] idx_err_drop_corr;
+  wire [                        1:0] idx_err_drop_uncorr;
+  wire [                        4:0] prb_err_drop_corr;
+  wire [                        4:0] prb_err_drop_uncorr;
 
   // statistics events
-  wire                          req_stat_accept;
-  wire                          req_stat_hold;
-  wire                          req_stat_stall_slot;
-  wire                          req_stat_stall_credit;
-  wire                          req_stat_stall_buf;
-  wire [                 6:0]   bf_stat_queries;
-  wire [                 6:0]   bf_stat_positives;
-  wire                          bf_stat_bypass;
-  wire [                 1:0]   prb_stat_probes;
-  wire [                 1:0]   prb_stat_misses;
-  wire                          rob_stat_rsp;
-  wire [       JL_KIND_W-1:0]   rob_stat_kind;
-  wire                          rob_stat_long;
-  wire                          upd_stat_cmd;
-  wire [                 3:0]   upd_stat_opcode;
-  wire [                 3:0]   upd_stat_code;
-  wire [                 5:0]   upd_stat_moves;
-  wire [                 2:0]   upd_stat_sat;
-  wire                          upd_stat_rebuild;
+  wire                               req_stat_accept;
+  wire                               req_stat_hold;
+  wire                               req_stat_stall_slot;
+  wire                               req_stat_stall_credit;
+  wire                               req_stat_stall_buf;
+  wire [                        6:0] bf_stat_queries;
+  wire [                        6:0] bf_stat_positives;
+  wire                               bf_stat_bypass;
+  wire [                        1:0] prb_stat_probes;
+  wire [                        1:0] prb_stat_misses;
+  wire                               rob_stat_rsp;
+  wire [              JL_KIND_W-1:0] rob_stat_kind;
+  wire                               rob_stat_long;
+  wire                               upd_stat_cmd;
+  wire [                        3:0] upd_stat_opcode;
+  wire [                        3:0] upd_stat_code;
+  wire [                        5:0] upd_stat_moves;
+  wire [                        2:0] upd_stat_sat;
+  wire                               upd_stat_rebuild;
 
   jl_rst_sync u_rst_sync (
       .clk       (clk),
@@ -280,10 +277,8 @@ module jl_top #(
       .rob_req_free_valid   (rob_req_free_valid),
       .bf_req_pcredit_ret   (bf_req_pcredit_ret),
       .prb_req_pcredit_ret  (prb_req_pcredit_ret),
-      .bf_req_buf_free      (bf_req_buf_free),
-      .bf_req_replay_valid  (bf_req_replay_valid),
-      .bf_req_replay_family (bf_req_replay_family),
-      .bf_req_replay_prefix (bf_req_replay_prefix),
+      .bf_req_qcredit_ret   (bf_req_qcredit_ret),
+      .bf_req_ecredit_ret   (bf_req_ecredit_ret),
       .req_idx_rd_valid     (req_idx_rd_valid),
       .req_idx_rd_family    (req_idx_rd_family),
       .req_idx_rd_top16     (req_idx_rd_top16),
@@ -300,7 +295,6 @@ module jl_top #(
       .req_bf_prefix        (req_bf_prefix),
       .req_bf_hash          (req_bf_hash),
       .req_bf_same          (req_bf_same),
-      .req_bf_replay        (req_bf_replay),
       .req_stat_accept      (req_stat_accept),
       .req_stat_hold        (req_stat_hold),
       .req_stat_stall_slot  (req_stat_stall_slot),
@@ -358,18 +352,15 @@ module jl_top #(
       .req_bf_prefix       (req_bf_prefix),
       .req_bf_hash         (req_bf_hash),
       .req_bf_same         (req_bf_same),
-      .req_bf_replay       (req_bf_replay),
       .idx_bf_valid        (idx_bf_valid),
       .idx_bf_short_valid  (idx_bf_short_valid),
       .idx_bf_short_len    (idx_bf_short_len),
       .idx_bf_short_nh     (idx_bf_short_nh),
       .idx_bf_mask         (idx_bf_mask),
       .idx_bf_uncorrectable(idx_bf_uncorrectable),
-      .bf_req_buf_free     (bf_req_buf_free),
       .bf_req_pcredit_ret  (bf_req_pcredit_ret),
-      .bf_req_replay_valid (bf_req_replay_valid),
-      .bf_req_replay_family(bf_req_replay_family),
-      .bf_req_replay_prefix(bf_req_replay_prefix),
+      .bf_req_qcredit_ret  (bf_req_qcredit_ret),
+      .bf_req_ecredit_ret  (bf_req_ecredit_ret),
       .bf_prb_valid        (bf_prb_valid),
       .bf_prb_slot         (bf_prb_slot),
       .bf_prb_family       (bf_prb_family),
