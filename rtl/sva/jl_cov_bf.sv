@@ -1,89 +1,89 @@
 // Cover points of the filter stage
 module jl_cov_bf #(
     parameter BANKS = 32,
-    parameter QUEUE_DEPTH = 4
+    parameter QDEPTH = 6,
+    parameter LANES = 32,
+    parameter RA_AW = 6
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [BANKS*QUEUE_DEPTH-1:0] space,
-    input wire [BANKS*QUEUE_DEPTH-1:0] occupied,
-    input wire [BANKS*QUEUE_DEPTH-1:0] read_state,
-    input wire [            BANKS-1:0] ans_valid,
-    input wire                         ra_ready,
-    input wire                         head_valid,
-    input wire                         take,
-    input wire                         follow,
-    input wire                         replay,
-    input wire                         pair
+    input wire [   BANKS*3-1:0] space,
+    input wire [BANKS*QDEPTH-1:0] read_state,
+    input wire [   LANES*4-1:0] lane_count,
+    input wire [ 2*LANES-1:0] pk_query_valid,
+    input wire                pk_valid,
+    input wire                pk_follow,
+    input wire [         2:0] pk_span,
+    input wire [     RA_AW:0] ra_occupancy,
+    input wire                ra_bypass,
+    input wire                pair
 );
 
   // Bank queues full, as the issue side sees them. The room count also holds
   // the staged queries and the entry freed a cycle earlier, so the queue
-  // itself never holds more than three (a_queue_three in the checker).
+  // itself never holds more than QDEPTH - 1 (a_queue_below_depth).
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       c_queue_full :
-      cover property (@(posedge clk) disable iff (!rst_n) space[bank*QUEUE_DEPTH+:QUEUE_DEPTH] == 0);
+      cover property (@(posedge clk) disable iff (!rst_n) space[bank*3+:3] == 3'd0);
     end
   endgenerate
 
-  // one word read for two or more queries, in any bank
-  reg group_read;
+  // one word read for two or more queries, in any bank; a lane with two
+  // queries or more waiting behind its head
+  reg     group_read;
+  reg     lane_backlog;
   integer b;
   always @* begin
-    group_read = 1'b0;
+    group_read   = 1'b0;
+    lane_backlog = 1'b0;
     for (b = 0; b < BANKS; b = b + 1) begin
-      if ($countones(read_state[b*QUEUE_DEPTH+:QUEUE_DEPTH]) >= 2) group_read = 1'b1;
+      if ($countones(read_state[b*QDEPTH+:QDEPTH]) >= 2) group_read = 1'b1;
+    end
+    for (b = 0; b < LANES; b = b + 1) begin
+      if (lane_count[b*4+:4] >= 4'd3) lane_backlog = 1'b1;
     end
   end
 
   c_group_read : cover property (@(posedge clk) disable iff (!rst_n) group_read);
+  c_lane_backlog : cover property (@(posedge clk) disable iff (!rst_n) lane_backlog);
 
-  // reassembly window
-  c_answers_at_full_window :
-  cover property (@(posedge clk) disable iff (!rst_n) !ra_ready && |ans_valid);
-  c_head_held_by_window : cover property (@(posedge clk) disable iff (!rst_n) head_valid && !ra_ready);
+  // a lookup with more than 32 queries gives some lanes two
+  c_second_query :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_query_valid[2*LANES-1:LANES] != '0);
+
+  // reassembly: six entries for one lookup, the ring more than half full,
+  // two lookups released in one cycle, a lookup sent on in its allocation
+  // cycle
+  c_span_six : cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_span == 3'd6);
+  c_ring_half :
+  cover property (@(posedge clk) disable iff (!rst_n) ra_occupancy > (RA_AW + 1)'(1 << (RA_AW - 1)));
   c_pair_release : cover property (@(posedge clk) disable iff (!rst_n) pair);
+  c_bypass_release : cover property (@(posedge clk) disable iff (!rst_n) ra_bypass);
 
-  // followers and further passes
-  c_follower : cover property (@(posedge clk) disable iff (!rst_n) take && follow);
-  c_replay_pass : cover property (@(posedge clk) disable iff (!rst_n) replay);
-
-endmodule
-
-// Cover points of the issue window
-module jl_cov_bf_issue (
-    input wire clk,
-    input wire rst_n,
-    input wire spill,
-    input wire cont_take
-);
-
-  c_spill : cover property (@(posedge clk) disable iff (!rst_n) spill);
-  c_continuation_taken : cover property (@(posedge clk) disable iff (!rst_n) cont_take);
+  // followers
+  c_follower : cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_follow);
 
 endmodule
 
-bind jl_bf jl_cov_bf u_cov_bf (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .space     (bf_space),
-    .occupied  (bf_occupied),
-    .read_state(bf_read_state),
-    .ans_valid (bf_ans_valid),
-    .ra_ready  (bf_ra_ready),
-    .head_valid(bf_head_valid),
-    .take      (bf_take),
-    .follow    (bf_head[REC_FOLLOW]),
-    .replay    (req_bf_replay),
-    .pair      (bf_ra_pair)
-);
-
-bind jl_bf_issue jl_cov_bf_issue u_cov_bf_issue (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .spill    (is_spill),
-    .cont_take(cont_take)
+bind jl_bf jl_cov_bf #(
+    .BANKS (JL_BF_BANKS),
+    .QDEPTH(QDEPTH),
+    .LANES (LANES),
+    .RA_AW (RA_AW)
+) u_cov_bf (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .space         (bf_space),
+    .read_state    (bf_read_state),
+    .lane_count    (bf_lane_count),
+    .pk_query_valid(bf_pk_query_valid),
+    .pk_valid      (bf_pk_valid),
+    .pk_follow     (bf_pk_follow),
+    .pk_span       (bf_pk_span),
+    .ra_occupancy  (bf_ra_occupancy),
+    .ra_bypass     (u_reasm.ra_bypass),
+    .pair          (bf_ra_pair)
 );

@@ -12,14 +12,18 @@ module jl_req_chk (
     input logic [10:0] csr_probe_pool,
     input logic        idx_req_hold_req,
     input logic        rob_req_free_valid,
-    input logic        bf_req_buf_free,
     input logic [ 6:0] bf_req_pcredit_ret,
+    input logic [ 8:0] bf_req_qcredit_ret,
+    input logic [ 3:0] bf_req_ecredit_ret,
     input logic [ 7:0] prb_req_pcredit_ret,
 
     input logic        req_accept,
     input logic        req_held,
     input logic [ 7:0] req_inflight_q,
-    input logic [ 3:0] req_buf_q,
+    input logic [ 8:0] req_qfree_q,
+    input logic [ 8:0] req_qtake,
+    input logic [ 6:0] req_efree_q,
+    input logic [ 6:0] req_etake,
     input logic [11:0] req_outstanding_q,
     input logic [ 8:0] req_ret_q,
     input logic [11:0] req_reserve,
@@ -43,7 +47,10 @@ module jl_req_chk (
 );
 
   localparam logic [7:0] SLOTS = 8'd128;
-  localparam logic [3:0] BUF_CREDITS = 4'd8;
+  localparam int QCREDITS = 320;
+  localparam int QCREDIT_MIN = 48;
+  localparam int ECREDITS = 64;
+  localparam int ECREDIT_MIN = 6;
   localparam logic [11:0] POOL_MIN = 12'd48;
   localparam int RD_LAT = 3;
 
@@ -65,7 +72,8 @@ module jl_req_chk (
       {
         s_lkp_tready,
         req_inflight_q,
-        req_buf_q,
+        req_qfree_q,
+        req_efree_q,
         req_outstanding_q,
         req_slot_q,
         req_rob_alloc_valid,
@@ -78,12 +86,16 @@ module jl_req_chk (
   assert property (req_inflight_q <= SLOTS);
   a_slot_free_owned :
   assert property (rob_req_free_valid |-> req_inflight_q != 8'd0);
-  a_buf_limit :
-  assert property (req_buf_q <= BUF_CREDITS);
-  a_buf_free_owned :
-  assert property (bf_req_buf_free |-> req_buf_q < BUF_CREDITS || req_accept);
+  a_qcredit_limit :
+  assert property (int'(req_qfree_q) <= QCREDITS);
+  a_ecredit_limit :
+  assert property (int'(req_efree_q) <= ECREDITS);
   a_full_refuses :
-  assert property (req_inflight_q == SLOTS || req_buf_q == 4'd0 |-> !s_lkp_tready);
+  assert property (req_inflight_q == SLOTS || int'(req_qfree_q) < QCREDIT_MIN ||
+      int'(req_efree_q) < ECREDIT_MIN |-> !s_lkp_tready);
+  a_reserve :
+  assert property (req_accept |-> (s_lkp_tdata[144] ? (req_qtake == 9'd48 && req_etake == 7'd6) :
+      (req_qtake == 9'd16 && req_etake == 7'd2)));
   a_ret_sum :
   assert property (req_ret_q == $past({2'b00, bf_req_pcredit_ret} + {1'b0, prb_req_pcredit_ret}));
   a_pcredit_no_underflow :
@@ -138,17 +150,20 @@ module jl_req_chk (
   // exact credit balances
   logic [12:0] work_taken_q;
   logic [ 8:0] slots_taken_q;
-  logic [ 3:0] bufs_taken_q;
+  int          qcredits_held;
+  int          ecredits_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_taken_q  <= '0;
       slots_taken_q <= '0;
-      bufs_taken_q  <= '0;
+      qcredits_held <= 0;
+      ecredits_held <= 0;
     end else begin
       work_taken_q  <= work_taken_q + 13'(req_reserve) - 13'(bf_req_pcredit_ret) - 13'(prb_req_pcredit_ret);
       slots_taken_q <= slots_taken_q + 9'(req_accept) - 9'(rob_req_free_valid);
-      bufs_taken_q <= bufs_taken_q + 4'(req_accept) - 4'(bf_req_buf_free);
+      qcredits_held <= qcredits_held + int'(req_qtake) - int'(bf_req_qcredit_ret);
+      ecredits_held <= ecredits_held + int'(req_etake) - int'(bf_req_ecredit_ret);
     end
   end
 
@@ -158,8 +173,16 @@ module jl_req_chk (
   assert property (13'(req_outstanding_q) == work_taken_q + 13'(req_ret_q));
   a_slots_exact :
   assert property (9'(req_inflight_q) == slots_taken_q);
-  a_buf_exact :
-  assert property (req_buf_q + bufs_taken_q == 4'd8);
+  // the free count and the credits held by jl_bf add up to the pool, and
+  // jl_bf never returns more than it holds
+  a_qcredit_exact :
+  assert property (int'(req_qfree_q) + qcredits_held == QCREDITS);
+  a_ecredit_exact :
+  assert property (int'(req_efree_q) + ecredits_held == ECREDITS);
+  a_qcredit_returned :
+  assert property (qcredits_held >= 0);
+  a_ecredit_returned :
+  assert property (ecredits_held >= 0);
 
   c_full :
   cover property (s_lkp_tvalid && req_inflight_q == SLOTS);
@@ -173,14 +196,14 @@ module jl_req_chk (
     logic [63:0] prefix;
     logic        quiet;
   } same_rec_t;
-  same_rec_t same_q[$];
-  longint    cycle_count;
-  longint    last_write_cycle;
-  longint    last_accept_cycle;
-  logic      last_family;
-  logic [63:0] last_prefix;
-  logic      have_last;
-  logic      same_ok;
+  same_rec_t        same_q            [$];
+  longint           cycle_count;
+  longint           last_write_cycle;
+  longint           last_accept_cycle;
+  logic             last_family;
+  logic      [63:0] last_prefix;
+  logic             have_last;
+  logic             same_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,7 +214,9 @@ module jl_req_chk (
       have_last <= 1'b0;
       same_ok <= 1'b1;
     end else begin
-      automatic logic writing = upd_idx_op_req || upd_bf_wr_req || upd_bf_init_req ||
+      automatic
+      logic
+      writing = upd_idx_op_req || upd_bf_wr_req || upd_bf_init_req ||
           (upd_prb_req && upd_prb_write) || upd_prb_init_req;
       automatic longint last_w = writing ? cycle_count : last_write_cycle;
       automatic logic ok = 1'b1;
@@ -214,7 +239,7 @@ module jl_req_chk (
         automatic same_rec_t n;
         n.family = s_lkp_tdata[144];
         n.prefix = n.family ? s_lkp_tdata[127:64] : {s_lkp_tdata[31:0], 32'd0};
-        n.quiet = have_last && (last_w < last_accept_cycle);
+        n.quiet  = have_last && (last_w < last_accept_cycle);
         same_q.push_back(n);
         last_accept_cycle <= cycle_count;
         have_last <= 1'b1;
@@ -241,13 +266,17 @@ bind jl_req jl_req_chk u_chk (
     .csr_probe_pool     (csr_probe_pool),
     .idx_req_hold_req   (idx_req_hold_req),
     .rob_req_free_valid (rob_req_free_valid),
-    .bf_req_buf_free    (bf_req_buf_free),
     .bf_req_pcredit_ret (bf_req_pcredit_ret),
+    .bf_req_qcredit_ret (bf_req_qcredit_ret),
+    .bf_req_ecredit_ret (bf_req_ecredit_ret),
     .prb_req_pcredit_ret(prb_req_pcredit_ret),
     .req_accept         (req_accept),
     .req_held           (req_held),
     .req_inflight_q     (req_inflight_q),
-    .req_buf_q          (req_buf_q),
+    .req_qfree_q        (req_qfree_q),
+    .req_qtake          (req_qtake),
+    .req_efree_q        (req_efree_q),
+    .req_etake          (req_etake),
     .req_outstanding_q  (req_outstanding_q),
     .req_ret_q          (req_ret_q),
     .req_reserve        (req_reserve),
