@@ -27,10 +27,3 @@ proc watch_path {name from_pattern to_pattern} {
 if {$::env(DESIGN_NAME) eq "jl_csr"} {
   watch_path log_overflow {u_log.log_free_q*} {u_log.log_overflow_q*}
 }
-
-# The replay flag from jl_req reaches the store registers of the jl_bf input
-# buffer through the rank logic of the packing step, and misses the clock in
-# synthesis. It starts at a port, so it has a script of its own.
-if {$::env(DESIGN_NAME) eq "jl_bf"} {
-  source [file join [file dirname [info script]] jl_bf_replay.tcl]
-}
