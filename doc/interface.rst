@@ -513,7 +513,7 @@ Statistics counters
    * - 0x130
      - cycles with a request waiting and too few probe-work credits
    * - 0x134
-     - cycles with a request waiting and the filter input buffer full
+     - cycles with a request waiting and too few filter credits
    * - 0x138
      - insert commands (commands are counted by opcode, whatever their
        status)
@@ -851,15 +851,29 @@ Performance
 
 With lookups enabled, intake accepts one request per cycle in the steady
 state. It stalls only when all 128 reorder slots are in use, when the
-probe-work credits run short, when the filter stage's input buffer is full,
+probe-work credits run short, when the filter stage is short of credits,
 or for a cycle that the engine holds, at most one in every WRITE_SHARE
 cycles. A lookup that reaches the hash table completes within 1,024 cycles
 of its acceptance when the response channel is ready.
 
+The filter stage has 320 query credits, one per queued filter query, and 64
+entry credits, one per group of eight queried lengths of a lookup in
+flight. A request is accepted only when at least 48 query credits and 6
+entry credits are free. An IPv4 lookup then holds 16 query and 2 entry
+credits and an IPv6 lookup 48 and 6. The credits it does not use are free
+again eight cycles after acceptance, and the rest come back as its queries
+are sent to the filter banks and as it leaves the filter stage. For
+example, an IPv6 lookup with 20 queried lengths gives back 28 query credits
+and 3 entry credits after eight cycles, 20 query credits as its queries go
+out and 3 entry credits when its answers are complete. Intake therefore
+stalls on filter credits when filter queries wait for busy banks, and in a
+long run of IPv6 lookups, which is accepted at about 0.8 a cycle when the
+lookups query few lengths.
+
 Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
 and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
 the response channel ready and no other traffic or engine activity. A
-lookup that probes the hash table once takes 14 cycles when no two of its
+lookup that probes the hash table once takes 15 cycles when no two of its
 filter queries go to one filter bank, and one cycle more for each further
 query in one bank. Each further probe of the same lookup adds at most 4
 cycles (3 as designed). A lookup with no

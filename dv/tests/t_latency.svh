@@ -1,9 +1,9 @@
 // unloaded latency by number of probes, against the figures of the Performance section
 
-// Performance section: no probe 10 cycles, one probe 14, each further probe
+// Performance section: no probe 10 cycles, one probe 15, each further probe
 // at most 4 more
 localparam int LATENCY_NO_PROBE = 10;
-localparam int LATENCY_ONE_PROBE = 14;
+localparam int LATENCY_ONE_PROBE = 15;
 localparam int LATENCY_PER_PROBE = 4;
 
 int latency_figure[4][$];
