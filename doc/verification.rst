@@ -372,7 +372,8 @@ only the coverage build reads, and the labelled covers of the checkers in
 counted per instance (``--coverage-per-instance``), and the counts of the
 instances of one module are added up. The hits are those of the last run
 (see Results), and for a group of points they give the fewest and the most
-of any one point.
+of any one point. The filter stage's points (``jl_cov_bf``) changed with the
+query stream and have not been through a coverage run yet.
 
 .. list-table::
    :header-rows: 1
@@ -391,29 +392,28 @@ of any one point.
      - 8,192
    * - bank queue full, for each of the 32 banks
      - ``jl_cov_bf``: the issue side's room count of the bank at 0
-     - 15 to 58
+     - not yet run
    * - a word read for two or more queries
      - ``jl_cov_bf``: two or more entries of a bank marked read
-     - 538
-   * - answers arriving at a full reassembly window
-     - ``jl_cov_bf``: window not ready with any bank answer valid
-     - 1,710
-   * - a lookup held because the window is full
-     - ``jl_cov_bf``: buffer head valid with the window not ready
-     - 4,206
+     - not yet run
+   * - a lane with three or more queries waiting
+     - ``jl_cov_bf``: the occupancy of any lane
+     - not yet run
+   * - a lookup with more than 32 queries
+     - ``jl_cov_bf``: a second query for some lane in the pack register
+     - not yet run
+   * - a lookup of six reassembly entries, the ring more than half full
+     - ``jl_cov_bf``: span 6 in the pack register, ring occupancy over 32
+     - not yet run
    * - two lookups released in one cycle
      - ``jl_cov_bf``: the pair release of ``jl_bf_reasm``
-     - 61,104
+     - not yet run
+   * - a lookup with no query sent on in its allocation cycle
+     - ``jl_cov_bf``: the release from the pack register at an empty ring
+     - not yet run
    * - a follower taken
-     - ``jl_cov_bf``: a lookup marked as a follower taken by the window
-     - 10,879
-   * - a replay pass
-     - ``jl_cov_bf``: hashes of a further pass returned by ``jl_req``
-     - 1,084
-   * - a spill, and a further pass taken
-     - ``jl_cov_bf_issue`` on ``jl_bf_issue``: the last query of a lookup
-       moved to the spill register, a continuation taken
-     - 2,593 and 1,084
+     - ``jl_cov_bf``: a follower in the pack register
+     - not yet run
    * - both probe lanes granted in one cycle
      - ``jl_cov_prb`` on ``jl_prb_arb``
      - 9,032
@@ -560,7 +560,7 @@ is checked at full size in every simulation. The proofs, their sizes and
 what each leaves out are listed in ``formal/README.rst``.
 
 All proofs are unbounded (PDR or k-induction) except the filter
-reassembly, which is a bounded check of 12 cycles from reset that is not
+reassembly, which is a bounded check of 10 cycles from reset that is not
 shown to reach every state. The relocation engine's property that every
 moved entry stays in one of its two buckets at every write is proved by
 k-induction with helper invariants. A task that does not finish is a
@@ -570,8 +570,8 @@ engine from reset) is left out of the full run by name with its reason.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic
-and 15 in the datapath, drawn at random from the unit files by
+``dv/mutants/mutants.tsv`` holds 28 one-line faults, 14 in control logic
+and 14 in the datapath, drawn at random from the unit files by
 ``scripts/mutants.py draw``. They are deliberate test bugs. ``make
 mutants`` applies each fault to a copy of ``rtl/`` and runs the test named
 in its row, which must then fail. Every named testbench is first run on
@@ -604,6 +604,12 @@ which ``check --fix-lines`` followed, and removed the line of M037. M040
 was drawn in its place and is killed by the filter testbench. M019, M039
 and M040 were run again on the changed RTL, but the whole target, and the
 M032 proof in particular, was not.
+
+The filter stage's rework removed the input buffer, and with it M018 and
+M031, and the line of M040, which now sits on the positive slots of the
+reassembly head and is killed by t_smoke. M001 and M038 moved with their
+text. No rows were drawn in place of M018 and M031, and the target has
+not been run on this revision.
 
 Not yet in place
 ----------------
