@@ -1,29 +1,42 @@
-// Filter input packing. The hashes of a lookup's queried lengths go into
-// slots by rank, longest first: ranks 0 to 15 on arrival, and ranks 8p to
-// 8p+7 when the request unit replays the lookup's hashes for pass p (2 to 5).
-// A lookup that repeats the one before it, as told by the request unit's
-// same-prefix bits, is marked a follower and gets no slot.
-module jl_bf_pack (
+// Filter query packing. Each queried length of an arriving lookup gets its
+// rank, longest length first, and rank r becomes the query of lane
+// (w + r) mod 32, the lane's first query for r < 32 and its second for
+// r >= 32, where w is the stream position after the lookup before. The pack
+// register holds the 64 queries with their reassembly tags and the record
+// that reassembly allocates. A lookup that repeats the one before it is a
+// follower and issues no query.
+module jl_bf_pack #(
+    parameter RA_AW = 6,
+    parameter POS_W = 10
+) (
     input wire clk,
     input wire rst_n,
 
     input wire               in_valid,
+    input wire [        6:0] in_slot,
     input wire               in_family,
-    input wire [       47:0] in_mask,
-    input wire               in_uncorrectable,
+    input wire [       63:0] in_prefix,
     input wire [(48*53)-1:0] in_hash,
     input wire [       47:0] in_same,
-    input wire               in_replay,
-    input wire [       47:0] in_replay_queried,
-    input wire [        2:0] in_replay_pass,
+    input wire [       47:0] in_mask,
+    input wire               in_uncorrectable,
+    input wire               in_short_valid,
+    input wire [        4:0] in_short_len,
+    input wire [       19:0] in_short_nh,
 
-    output reg  [       47:0] pk_queried,
-    output wire [        5:0] pk_total,
-    output reg  [        2:0] pk_span,
-    output reg  [(16*53)-1:0] pk_slot_hash,
-    output reg  [       15:0] pk_slot_valid,
-    output reg                pk_follow,
-    output reg  [        6:0] pk_credit_q
+    output reg               pk_valid_q,
+    output reg [       63:0] pk_query_valid_q,
+    output reg [(64*62)-1:0] pk_query_q,
+    output reg [  POS_W-1:0] pk_wpos_q,
+    output reg [  RA_AW-1:0] pk_entry_q,
+    output reg [        2:0] pk_span_q,
+    output reg [        5:0] pk_total_q,
+    output reg               pk_follow_q,
+    output reg [       47:0] pk_queried_q,
+    output reg [       98:0] pk_ctx_q,
+    output reg [        6:0] pk_pcredit_q,
+    output reg [        5:0] pk_qcredit_q,
+    output reg [        2:0] pk_ecredit_q
 );
 
   // the shared list holds every unit's constants
@@ -31,31 +44,53 @@ module jl_bf_pack (
   `include "jl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NSLOT = 16;
-  localparam NPASS = 8;
+  localparam LANES = 32;
+  localparam LANE_W = 5;
+  localparam NQUERY = 2 * LANES;
+  localparam NSECOND = 16;
   localparam RANK_W = 6;
+  localparam HW = JL_H_BF_W;
+  localparam TAG_W = 9;
+  localparam SLOT_W = 3;
+  localparam ENTRY_W = TAG_W - SLOT_W;
+  localparam QUERY_W = TAG_W + HW;
   localparam [JL_NLONG-1:0] V4_LENGTHS = {{(JL_NLONG - JL_NLONG_V4) {1'b0}}, {JL_NLONG_V4{1'b1}}};
+  localparam [5:0] V4_QUERIES = JL_NLONG_V4;
+  localparam [5:0] V6_QUERIES = JL_NLONG;
+  localparam [2:0] V4_ENTRIES = 3'd2;
+  localparam [2:0] V6_ENTRIES = 3'd6;
 
   integer                       i;
   integer                       j;
 
   reg     [       JL_NLONG-1:0] pk_prev_q;
-  reg     [       JL_NLONG-1:0] pk_lengths;
-  reg     [ NSLOT*JL_NLONG-1:0] pk_pick;
-  reg     [         RANK_W-1:0] pk_base;
-  reg     [         RANK_W-1:0] pk_want;
-  wire    [JL_NLONG*RANK_W-1:0] pk_rank;
+  reg     [          RA_AW-1:0] pk_next_entry_q;
 
-  // queried lengths of an arrival, or the lengths of the replayed lookup
+  reg     [       JL_NLONG-1:0] pk_queried;
+  wire    [JL_NLONG*RANK_W-1:0] pk_rank;
+  wire    [         RANK_W-1:0] pk_total;
+  reg                           pk_follow;
+  reg     [                2:0] pk_span;
+  reg     [         RANK_W-1:0] pk_issued;
+  reg     [         RANK_W-1:0] pk_reserve;
+
+  reg     [   LANES*LANE_W-1:0] pk_target;
+  reg     [          RA_AW-1:0] pk_entry_at;
+  reg     [        ENTRY_W-1:0] pk_tag_entry;
+  reg                           pk_hit;
+  reg     [         NQUERY-1:0] pk_sel_valid;
+  reg     [      NQUERY*HW-1:0] pk_sel_hash;
+  reg     [   NQUERY*TAG_W-1:0] pk_sel_tag;
+  reg     [ NQUERY*QUERY_W-1:0] pk_query;
+
+  // queried lengths: the family's mask bits, none for an uncorrectable entry
   always @* begin
     pk_queried = in_mask & (in_family ? {JL_NLONG{1'b1}} : V4_LENGTHS) &
         {JL_NLONG{!in_uncorrectable}};
-    pk_lengths = in_replay ? in_replay_queried : pk_queried;
-    pk_base = in_replay ? {in_replay_pass, 3'b000} : {RANK_W{1'b0}};
   end
 
   jl_bf_rank u_rank (
-      .queried(pk_lengths),
+      .queried(pk_queried),
       .rank   (pk_rank),
       .total  (pk_total)
   );
@@ -66,40 +101,96 @@ module jl_bf_pack (
         ((pk_queried & ~in_same) == {JL_NLONG{1'b0}});
     pk_span = (pk_follow || pk_total == {RANK_W{1'b0}}) ? 3'd1 : pk_total[5:3] +
         {2'b00, pk_total[2:0] != 3'd0};
+    pk_issued = pk_follow ? {RANK_W{1'b0}} : pk_total;
+    pk_reserve = in_family ? V6_QUERIES : V4_QUERIES;
   end
 
-  // slot select
+  // Rank of each lane's query, (lane - w) mod 32, from the w register. The
+  // lane compare then needs no adder behind the rank logic.
   always @* begin
-    pk_slot_hash = {(NSLOT * JL_H_BF_W) {1'b0}};
-    for (j = 0; j < NSLOT; j = j + 1) begin
-      pk_want = pk_base | j[RANK_W-1:0];
+    for (j = 0; j < LANES; j = j + 1) begin
+      pk_target[j*LANE_W+:LANE_W] = j[LANE_W-1:0] - pk_wpos_q[LANE_W-1:0];
+    end
+  end
+
+  // lane select: first query among all 48 lengths, second among lengths 17 to 32
+  always @* begin
+    pk_sel_valid = {NQUERY{1'b0}};
+    pk_sel_hash  = {(NQUERY * HW) {1'b0}};
+    for (j = 0; j < LANES; j = j + 1) begin
       for (i = 0; i < JL_NLONG; i = i + 1) begin
-        pk_pick[j*JL_NLONG+i] = pk_lengths[i] && (pk_rank[i*RANK_W+:RANK_W] == pk_want);
-        pk_slot_hash[j*JL_H_BF_W+:JL_H_BF_W] = pk_slot_hash[j*JL_H_BF_W+:JL_H_BF_W] |
-            ({JL_H_BF_W{pk_pick[j*JL_NLONG+i]}} & in_hash[i*JL_H_BF_W+:JL_H_BF_W]);
+        pk_hit = pk_queried[i] && !pk_rank[i*RANK_W+LANE_W] &&
+            (pk_rank[i*RANK_W+:LANE_W] == pk_target[j*LANE_W+:LANE_W]);
+        pk_sel_valid[j] = pk_sel_valid[j] || pk_hit;
+        pk_sel_hash[j*HW+:HW] = pk_sel_hash[j*HW+:HW] | ({HW{pk_hit}} & in_hash[i*HW+:HW]);
       end
-      pk_slot_valid[j] = !pk_follow && (pk_total > pk_want) && (!in_replay || j < NPASS);
+      for (i = 0; i < NSECOND; i = i + 1) begin
+        pk_hit = pk_queried[i] && pk_rank[i*RANK_W+LANE_W] &&
+            (pk_rank[i*RANK_W+:LANE_W] == pk_target[j*LANE_W+:LANE_W]);
+        pk_sel_valid[LANES+j] = pk_sel_valid[LANES+j] || pk_hit;
+        pk_sel_hash[(LANES+j)*HW+:HW] = pk_sel_hash[(LANES+j)*HW+:HW] |
+            ({HW{pk_hit}} & in_hash[i*HW+:HW]);
+      end
+    end
+    pk_sel_valid = pk_sel_valid & {NQUERY{in_valid && !pk_follow}};
+  end
+
+  // tags: rank r goes to slot r mod 8 of entry e + r / 8
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      pk_entry_at = pk_next_entry_q + {{(RA_AW - 2) {1'b0}}, pk_target[j*LANE_W+SLOT_W+:2]};
+      pk_tag_entry = {ENTRY_W{1'b0}};
+      pk_tag_entry[RA_AW-1:0] = pk_entry_at;
+      pk_sel_tag[j*TAG_W+:TAG_W] = {pk_tag_entry, pk_target[j*LANE_W+:SLOT_W]};
+      pk_entry_at = pk_entry_at + {{(RA_AW - 3) {1'b0}}, 3'd4};
+      pk_tag_entry[RA_AW-1:0] = pk_entry_at;
+      pk_sel_tag[(LANES+j)*TAG_W+:TAG_W] = {pk_tag_entry, pk_target[j*LANE_W+:SLOT_W]};
+    end
+    for (j = 0; j < NQUERY; j = j + 1) begin
+      pk_query[j*QUERY_W+:QUERY_W] = {pk_sel_tag[j*TAG_W+:TAG_W], pk_sel_hash[j*HW+:HW]};
     end
   end
 
-  // previous lookup's queried lengths
+  // pack register control, stream position, entry pointer and credit surpluses
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_prev_q <= {JL_NLONG{1'b0}};
-    end else if (in_valid) begin
-      pk_prev_q <= pk_queried;
-    end
-  end
-
-  // probe-work credits of the lengths not queried
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pk_credit_q <= 7'd0;
-    end else if (in_valid) begin
-      pk_credit_q <= (in_family ? JL_NLONG[6:0] : JL_NLONG_V4[6:0]) - {1'b0, pk_total};
+      pk_valid_q       <= 1'b0;
+      pk_query_valid_q <= {NQUERY{1'b0}};
+      pk_wpos_q        <= {POS_W{1'b0}};
+      pk_next_entry_q  <= {RA_AW{1'b0}};
+      pk_prev_q        <= {JL_NLONG{1'b0}};
+      pk_pcredit_q     <= 7'd0;
+      pk_qcredit_q     <= 6'd0;
+      pk_ecredit_q     <= 3'd0;
     end else begin
-      pk_credit_q <= 7'd0;
+      pk_valid_q       <= in_valid;
+      pk_query_valid_q <= pk_sel_valid;
+      if (in_valid) begin
+        pk_wpos_q       <= pk_wpos_q + {{(POS_W - RANK_W) {1'b0}}, pk_issued};
+        pk_next_entry_q <= pk_next_entry_q + {{(RA_AW - 3) {1'b0}}, pk_span};
+        pk_prev_q       <= pk_queried;
+        pk_pcredit_q    <= {1'b0, pk_reserve - pk_total};
+        pk_qcredit_q    <= pk_reserve - pk_issued;
+        pk_ecredit_q    <= (in_family ? V6_ENTRIES : V4_ENTRIES) - pk_span;
+      end else begin
+        pk_pcredit_q <= 7'd0;
+        pk_qcredit_q <= 6'd0;
+        pk_ecredit_q <= 3'd0;
+      end
     end
+  end
+
+  // pack register data, loaded every cycle and read only with pk_valid_q
+  always @(posedge clk) begin
+    pk_query_q <= pk_query;
+    pk_entry_q <= pk_next_entry_q;
+    pk_span_q <= pk_span;
+    pk_total_q <= pk_total;
+    pk_follow_q <= pk_follow;
+    pk_queried_q <= pk_queried;
+    pk_ctx_q <= {
+      in_uncorrectable, in_short_nh, in_short_len, in_short_valid, in_prefix, in_family, in_slot
+    };
   end
 
 endmodule

@@ -1,6 +1,6 @@
 // Rank of each queried length: how many queried lengths lie above it,
-// counted within groups of eight and across the groups above. Rank r goes
-// to slot r mod 8 of pass r / 8. Also the number of queried lengths.
+// counted within groups of eight and across the groups above. Also the
+// number of queried lengths.
 module jl_bf_rank (
     input  wire [      47:0] queried,
     output reg  [(48*6)-1:0] rank,
