@@ -1,0 +1,185 @@
+// Filter lane queues. Lane l holds the queries of stream positions l mod 32
+// in order, takes up to two of them a cycle from the pack register and
+// offers its oldest as head; an empty lane offers the pack register query
+// directly. The oldest unissued position of the stream is found from the
+// number of queries each lane holds, and its advance is returned as query
+// credits.
+module jl_bf_lanes #(
+    parameter ROWS  = 10,
+    parameter POS_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire               in_load,
+    input wire [       63:0] in_valid,
+    input wire [(64*62)-1:0] in_query,
+    input wire [  POS_W-1:0] in_wpos,
+
+    output wire [       31:0] head_valid,
+    output wire [(32*62)-1:0] head_query,
+    input  wire [       31:0] head_pop,
+
+    output reg  [       4:0] oldest_lane_q,
+    output reg  [       8:0] qcredit_ret_q,
+    output wire [(32*4)-1:0] lane_count
+);
+
+  localparam LANES = 32;
+  localparam LANE_W = 5;
+  localparam QUERY_W = 62;
+  localparam CNT_W = 4;
+  localparam HIGH_W = POS_W - LANE_W;
+
+  integer                   l;
+  integer                   m;
+
+  // per-lane state, read by the oldest-position logic
+  wire    [LANES*CNT_W-1:0] ln_count;
+  wire    [      LANES-1:0] ln_first;
+  wire    [      LANES-1:0] ln_second;
+
+  // oldest position
+  reg     [     HIGH_W-1:0] ln_oldest_high_q;
+  reg     [LANES*CNT_W-1:0] ln_held;
+  reg     [      LANES-1:0] ln_from_w;
+  reg     [LANES*LANES-1:0] ln_beats;
+  reg     [      LANES-1:0] ln_win;
+  reg     [      POS_W-1:0] ln_head_pos;
+  reg     [LANES*POS_W-1:0] ln_pos;
+  reg     [LANES*POS_W-1:0] ln_advance;
+  reg     [      POS_W-1:0] ln_oldest;
+  reg     [      POS_W-1:0] ln_oldest_next;
+  reg     [      POS_W-1:0] ln_advance_next;
+  reg                       ln_before;
+
+  assign ln_first   = in_valid[0+:LANES] & {LANES{in_load}};
+  assign ln_second  = in_valid[LANES+:LANES] & {LANES{in_load}};
+  assign lane_count = ln_count;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+      reg  [ROWS*QUERY_W-1:0] ln_row_q;
+      reg  [        ROWS-1:0] ln_wr_q;
+      reg  [        ROWS-1:0] ln_rd_q;
+      reg  [       CNT_W-1:0] ln_count_q;
+      reg  [     QUERY_W-1:0] ln_stored;
+      reg  [        ROWS-1:0] ln_wr_first;
+      reg  [        ROWS-1:0] ln_wr_second;
+      wire                    ln_empty;
+      wire [     QUERY_W-1:0] ln_query_first;
+      wire [     QUERY_W-1:0] ln_query_second;
+
+      assign ln_empty = (ln_count_q == {CNT_W{1'b0}});
+      assign ln_query_first = in_query[gl*QUERY_W+:QUERY_W];
+      assign ln_query_second = in_query[(LANES+gl)*QUERY_W+:QUERY_W];
+
+      // head: the row at the read pointer, or the pack register query of an empty lane
+      always @* begin
+        ln_stored = {QUERY_W{1'b0}};
+        for (m = 0; m < ROWS; m = m + 1) begin
+          ln_stored = ln_stored | ({QUERY_W{ln_rd_q[m]}} & ln_row_q[m*QUERY_W+:QUERY_W]);
+        end
+      end
+
+      assign head_valid[gl] = !ln_empty || ln_first[gl];
+      assign head_query[gl*QUERY_W+:QUERY_W] = ln_empty ? ln_query_first : ln_stored;
+      assign ln_count[gl*CNT_W+:CNT_W] = ln_count_q;
+
+      // Every query is written, also one that an empty lane issues in the
+      // cycle it arrives, whose row the read pointer then skips. The row
+      // enables then do not wait for the late pop from the issue stage.
+      always @* begin
+        ln_wr_first  = ln_wr_q & {ROWS{ln_first[gl]}};
+        ln_wr_second = {ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]} & {ROWS{ln_second[gl]}};
+      end
+
+      // pointers and count
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ln_wr_q    <= {{(ROWS - 1) {1'b0}}, 1'b1};
+          ln_rd_q    <= {{(ROWS - 1) {1'b0}}, 1'b1};
+          ln_count_q <= {CNT_W{1'b0}};
+        end else begin
+          if (ln_second[gl]) begin
+            ln_wr_q <= {ln_wr_q[ROWS-3:0], ln_wr_q[ROWS-1:ROWS-2]};
+          end else if (ln_first[gl]) begin
+            ln_wr_q <= {ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]};
+          end
+          if (head_pop[gl]) begin
+            ln_rd_q <= {ln_rd_q[ROWS-2:0], ln_rd_q[ROWS-1]};
+          end
+          ln_count_q <= ln_count_q + {{(CNT_W - 1) {1'b0}}, ln_first[gl]} +
+              {{(CNT_W - 1) {1'b0}}, ln_second[gl]} - {{(CNT_W - 1) {1'b0}}, head_pop[gl]};
+        end
+      end
+
+      // rows
+      always @(posedge clk) begin
+        for (m = 0; m < ROWS; m = m + 1) begin
+          if (ln_wr_first[m]) begin
+            ln_row_q[m*QUERY_W+:QUERY_W] <= ln_query_first;
+          end else if (ln_wr_second[m]) begin
+            ln_row_q[m*QUERY_W+:QUERY_W] <= ln_query_second;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Oldest position. Lane l holds n queries, counting the pack register, at
+  // positions N - 32n to N - 32, where N is the first position at or after
+  // the write position w that falls in lane l. The oldest query is therefore
+  // in the lane that holds the most, and among those in the first lane from
+  // lane w mod 32 upward; this orders the lanes without comparing positions.
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      ln_held[l*CNT_W+:CNT_W] = ln_count[l*CNT_W+:CNT_W] +
+          {{(CNT_W - 1) {1'b0}}, ln_first[l]} + {{(CNT_W - 1) {1'b0}}, ln_second[l]};
+      ln_from_w[l] = (l[LANE_W-1:0] >= in_wpos[LANE_W-1:0]);
+    end
+    ln_beats = {(LANES * LANES) {1'b1}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (m = l + 1; m < LANES; m = m + 1) begin
+        ln_before = ln_from_w[l] || !ln_from_w[m];
+        ln_beats[l*LANES+m] = (ln_held[l*CNT_W+:CNT_W] > ln_held[m*CNT_W+:CNT_W]) ||
+            ((ln_held[l*CNT_W+:CNT_W] == ln_held[m*CNT_W+:CNT_W]) && ln_before);
+        ln_beats[m*LANES+l] = !ln_beats[l*LANES+m];
+      end
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      ln_win[l] = &ln_beats[l*LANES+:LANES];
+    end
+  end
+
+  // head position and advance of every lane, selected by the winner
+  always @* begin
+    ln_oldest = {ln_oldest_high_q, oldest_lane_q};
+    ln_oldest_next = {POS_W{1'b0}};
+    ln_advance_next = {POS_W{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      ln_head_pos[LANE_W-1:0] = l[LANE_W-1:0];
+      ln_head_pos[POS_W-1:LANE_W] = in_wpos[POS_W-1:LANE_W] +
+          {{(HIGH_W - 1) {1'b0}}, !ln_from_w[l]} -
+          {{(HIGH_W - CNT_W) {1'b0}}, ln_held[l*CNT_W+:CNT_W]};
+      ln_pos[l*POS_W+:POS_W] = ln_head_pos;
+      ln_advance[l*POS_W+:POS_W] = ln_head_pos - ln_oldest;
+      ln_oldest_next = ln_oldest_next | ({POS_W{ln_win[l]}} & ln_pos[l*POS_W+:POS_W]);
+      ln_advance_next = ln_advance_next | ({POS_W{ln_win[l]}} & ln_advance[l*POS_W+:POS_W]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ln_oldest_high_q <= {HIGH_W{1'b0}};
+      oldest_lane_q    <= {LANE_W{1'b0}};
+      qcredit_ret_q    <= 9'd0;
+    end else begin
+      ln_oldest_high_q <= ln_oldest_next[POS_W-1:LANE_W];
+      oldest_lane_q    <= ln_oldest_next[LANE_W-1:0];
+      qcredit_ret_q    <= ln_advance_next[8:0];
+    end
+  end
+
+endmodule
