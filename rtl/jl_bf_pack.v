@@ -59,34 +59,24 @@ module jl_bf_pack #(
   localparam [2:0] V4_ENTRIES = 3'd2;
   localparam [2:0] V6_ENTRIES = 3'd6;
   localparam MAX_SPAN = 6;
-  localparam GROUP = 8;
-  localparam NGROUP = JL_NLONG / GROUP;
-  localparam NGROUP_V4 = JL_NLONG_V4 / GROUP;
-  localparam CNT_W = 4;
-  localparam IN_W = 3;
-  localparam [RANK_W-1:0] SECOND_RANK = LANES;
 
-  integer                       c;
-  integer                       g;
   integer                       i;
   integer                       j;
-  integer                       k;
 
   reg     [       JL_NLONG-1:0] pk_prev_q;
   reg     [          RA_AW-1:0] pk_next_entry_q;
 
   reg     [       JL_NLONG-1:0] pk_lengths;
   reg     [       JL_NLONG-1:0] pk_queried;
-  reg     [   NGROUP*CNT_W-1:0] pk_group_count;
-  reg     [  JL_NLONG*IN_W-1:0] pk_within;
-  reg     [  NGROUP*RANK_W-1:0] pk_above_v6;
-  reg     [  NGROUP*RANK_W-1:0] pk_above;
-  reg     [         RANK_W-1:0] pk_sum;
-  reg     [   NGROUP*GROUP-1:0] pk_present;
-  reg     [   NGROUP*GROUP-1:0] pk_high;
-  reg     [NGROUP*GROUP*HW-1:0] pk_group_hash;
-  reg     [   NGROUP*LANES-1:0] pk_match;
-  reg                           pk_pick;
+  wire    [JL_NLONG*RANK_W-1:0] pk_rank_v6;
+  // only the ranks of the IPv4 lengths are taken from the IPv4 count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [JL_NLONG*RANK_W-1:0] pk_rank_v4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [         RANK_W-1:0] pk_count_v6;
+  wire    [         RANK_W-1:0] pk_count_v4;
+  reg     [JL_NLONG*RANK_W-1:0] pk_rank;
+  reg     [         RANK_W-1:0] pk_count;
   reg     [         RANK_W-1:0] pk_total;
   reg     [          RA_AW-1:0] pk_entry_next;
   reg                           pk_follow;
@@ -109,48 +99,35 @@ module jl_bf_pack #(
     pk_queried = pk_lengths & {JL_NLONG{!in_uncorrectable}};
   end
 
-  // Ranks in two parts: the queried lengths in the groups of eight above a
-  // length's group, and those above it within its group. The counts are
-  // taken on the mask as it arrives, and the family and uncorrectable flags
-  // act only at the group sums and the valid bits, to keep their fan-out off
-  // this path.
+  // The ranks are taken on the mask as it arrives, once over all 48 lengths
+  // and once over the IPv4 lengths alone, and the family picks one at the
+  // end. The family and uncorrectable flags fan out to every length, so they
+  // are kept off the rank path and act only at this select, the valid bits
+  // and the totals.
+  jl_bf_rank u_rank (
+      .queried(in_mask),
+      .rank   (pk_rank_v6),
+      .total  (pk_count_v6)
+  );
+
+  jl_bf_rank u_rank_v4 (
+      .queried(in_mask & V4_LENGTHS),
+      .rank   (pk_rank_v4),
+      .total  (pk_count_v4)
+  );
+
   always @* begin
-    for (g = 0; g < NGROUP; g = g + 1) begin
-      pk_group_count[g*CNT_W+:CNT_W] = {CNT_W{1'b0}};
-      for (k = 0; k < GROUP; k = k + 1) begin
-        pk_group_count[g*CNT_W+:CNT_W] = pk_group_count[g*CNT_W+:CNT_W] +
-            {{(CNT_W - 1) {1'b0}}, in_mask[g*GROUP+k]};
-      end
-    end
-    for (i = 0; i < JL_NLONG; i = i + 1) begin
-      pk_within[i*IN_W+:IN_W] = {IN_W{1'b0}};
-      for (k = i + 1; k < (i / GROUP + 1) * GROUP; k = k + 1) begin
-        pk_within[i*IN_W+:IN_W] = pk_within[i*IN_W+:IN_W] + {{(IN_W - 1) {1'b0}}, in_mask[k]};
-      end
-    end
-    for (g = 0; g < NGROUP; g = g + 1) begin
-      pk_above_v6[g*RANK_W+:RANK_W] = {RANK_W{1'b0}};
-      pk_above[g*RANK_W+:RANK_W] = {RANK_W{1'b0}};
-      for (k = g + 1; k < NGROUP; k = k + 1) begin
-        pk_above_v6[g*RANK_W+:RANK_W] = pk_above_v6[g*RANK_W+:RANK_W] +
-            {{(RANK_W - CNT_W) {1'b0}}, pk_group_count[k*CNT_W+:CNT_W]};
-        if (k < NGROUP_V4) begin
-          pk_above[g*RANK_W+:RANK_W] = pk_above[g*RANK_W+:RANK_W] +
-              {{(RANK_W - CNT_W) {1'b0}}, pk_group_count[k*CNT_W+:CNT_W]};
-        end
-      end
-      if (in_family || g >= NGROUP_V4) begin
-        pk_above[g*RANK_W+:RANK_W] = pk_above_v6[g*RANK_W+:RANK_W];
-      end
-    end
-    pk_sum = pk_above[0+:RANK_W] + {{(RANK_W - CNT_W) {1'b0}}, pk_group_count[0+:CNT_W]};
+    pk_rank = pk_rank_v6;
+    pk_rank[0+:JL_NLONG_V4*RANK_W] = in_family ? pk_rank_v6[0+:JL_NLONG_V4*RANK_W] :
+        pk_rank_v4[0+:JL_NLONG_V4*RANK_W];
+    pk_count = in_family ? pk_count_v6 : pk_count_v4;
   end
 
   // follower: same non-empty lengths as the lookup before, same prefix at each of them
   always @* begin
     pk_follow = in_valid && !in_uncorrectable && (pk_lengths != {JL_NLONG{1'b0}}) &&
         (pk_lengths == pk_prev_q) && ((pk_lengths & ~in_same) == {JL_NLONG{1'b0}});
-    pk_total = in_uncorrectable ? {RANK_W{1'b0}} : pk_sum;
+    pk_total = in_uncorrectable ? {RANK_W{1'b0}} : pk_count;
     pk_span = (pk_follow || pk_total == {RANK_W{1'b0}}) ? 3'd1 : pk_total[5:3] +
         {2'b00, pk_total[2:0] != 3'd0};
     pk_issued = pk_follow ? {RANK_W{1'b0}} : pk_total;
@@ -167,62 +144,31 @@ module jl_bf_pack #(
     end
   end
 
-  // rank of each lane's query, (lane - w) mod 32, from the w register
+  // Rank of each lane's query, (lane - w) mod 32, from the w register. The
+  // lane compare then needs no adder behind the rank logic.
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
       pk_target[j*LANE_W+:LANE_W] = j[LANE_W-1:0] - pk_wpos_q[LANE_W-1:0];
     end
   end
 
-  // Per group, the hash of each rank within the group, and whether the rank
-  // of the group sum plus that rank reaches the lanes' second round.
-  always @* begin
-    pk_group_hash = {(NGROUP * GROUP * HW) {1'b0}};
-    for (g = 0; g < NGROUP; g = g + 1) begin
-      for (c = 0; c < GROUP; c = c + 1) begin
-        pk_present[g*GROUP+c] = 1'b0;
-        for (k = 0; k < GROUP - c; k = k + 1) begin
-          pk_pick = in_mask[g*GROUP+k] && (pk_within[(g*GROUP+k)*IN_W+:IN_W] == c[IN_W-1:0]);
-          pk_present[g*GROUP+c] = pk_present[g*GROUP+c] || pk_pick;
-          pk_group_hash[(g*GROUP+c)*HW+:HW] = pk_group_hash[(g*GROUP+c)*HW+:HW] |
-              ({HW{pk_pick}} & in_hash[(g*GROUP+k)*HW+:HW]);
-        end
-        pk_present[g*GROUP+c] = pk_present[g*GROUP+c] && (in_family || g < NGROUP_V4);
-        pk_high[g*GROUP+c] = (pk_above[g*RANK_W+:RANK_W] >= SECOND_RANK - c[RANK_W-1:0]);
-      end
-    end
-  end
-
-  // Lane match: the group sum against each lane's rank less the rank within
-  // the group, so the late group sums meet only an equality compare.
-  always @* begin
-    for (g = 0; g < NGROUP; g = g + 1) begin
-      for (j = 0; j < LANES; j = j + 1) begin
-        pk_match[g*LANES+j] = (pk_above[g*RANK_W+:LANE_W] == pk_target[j*LANE_W+:LANE_W]);
-      end
-    end
-  end
-
-  // lane select: first query from all six groups, second from the two IPv4 groups
+  // lane select: first query among all 48 lengths, second among lengths 17 to 32
   always @* begin
     pk_sel_valid = {NQUERY{1'b0}};
     pk_sel_hash  = {(NQUERY * HW) {1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
-      for (g = 0; g < NGROUP; g = g + 1) begin
-        for (c = 0; c < GROUP; c = c + 1) begin
-          pk_hit = pk_present[g*GROUP+c] && !pk_high[g*GROUP+c] &&
-              pk_match[g*LANES+(j-c+LANES)%LANES];
-          pk_sel_valid[j] = pk_sel_valid[j] || pk_hit;
-          pk_sel_hash[j*HW+:HW] = pk_sel_hash[j*HW+:HW] |
-              ({HW{pk_hit}} & pk_group_hash[(g*GROUP+c)*HW+:HW]);
-          if (g < NGROUP_V4) begin
-            pk_hit = pk_present[g*GROUP+c] && pk_high[g*GROUP+c] &&
-                pk_match[g*LANES+(j-c+LANES)%LANES];
-            pk_sel_valid[LANES+j] = pk_sel_valid[LANES+j] || pk_hit;
-            pk_sel_hash[(LANES+j)*HW+:HW] = pk_sel_hash[(LANES+j)*HW+:HW] |
-                ({HW{pk_hit}} & pk_group_hash[(g*GROUP+c)*HW+:HW]);
-          end
-        end
+      for (i = 0; i < JL_NLONG; i = i + 1) begin
+        pk_hit = pk_lengths[i] && !pk_rank[i*RANK_W+LANE_W] &&
+            (pk_rank[i*RANK_W+:LANE_W] == pk_target[j*LANE_W+:LANE_W]);
+        pk_sel_valid[j] = pk_sel_valid[j] || pk_hit;
+        pk_sel_hash[j*HW+:HW] = pk_sel_hash[j*HW+:HW] | ({HW{pk_hit}} & in_hash[i*HW+:HW]);
+      end
+      for (i = 0; i < JL_NLONG_V4; i = i + 1) begin
+        pk_hit = pk_lengths[i] && pk_rank[i*RANK_W+LANE_W] &&
+            (pk_rank[i*RANK_W+:LANE_W] == pk_target[j*LANE_W+:LANE_W]);
+        pk_sel_valid[LANES+j] = pk_sel_valid[LANES+j] || pk_hit;
+        pk_sel_hash[(LANES+j)*HW+:HW] = pk_sel_hash[(LANES+j)*HW+:HW] |
+            ({HW{pk_hit}} & in_hash[i*HW+:HW]);
       end
     end
     pk_sel_valid = pk_sel_valid & {NQUERY{in_valid && !in_uncorrectable && !pk_follow}};

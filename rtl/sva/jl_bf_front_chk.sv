@@ -147,7 +147,7 @@ module jl_bf_pack_chk #(
   cover property (pk_valid_q && pk_follow_q);
 
   c_second_queries :
-  cover property (pk_query_valid_q[63:32] == '1);
+  cover property ($countones(pk_query_valid_q[63:32]) == 16);
 
 endmodule
 

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/jl_bf_rank.v
 rtl/jl_bf_pack.v
 rtl/jl_bf_lanes.v
 rtl/jl_bf_issue.v
