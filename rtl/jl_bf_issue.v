@@ -72,7 +72,7 @@ module jl_bf_issue #(
   reg     [       NPORT*BITS_W-1:0] is_stg_bits;
   reg     [        NPORT*TAG_W-1:0] is_stg_tag;
   reg     [JL_BF_BANKS*SPACE_W-1:0] is_space_next;
-  reg     [            SPACE_W-1:0] is_taken;
+  reg     [            SPACE_W-1:0] is_room_kept;
 
   assign space = is_space_q;
   assign head_pop = is_go;
@@ -166,13 +166,19 @@ module jl_bf_issue #(
     end
   end
 
-  // bank room: less this cycle's queries, plus the entries freed a cycle ago
+  // Bank room: less this cycle's queries, plus the entry freed a cycle ago.
+  // The three outcomes are formed from the registers, and the late port
+  // valid bits only pick one.
   always @* begin
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      is_taken = {{(SPACE_W - 1) {1'b0}}, is_stg_valid[2*b]} +
-          {{(SPACE_W - 1) {1'b0}}, is_stg_valid[2*b+1]};
-      is_space_next[b*SPACE_W+:SPACE_W] = is_space_q[b*SPACE_W+:SPACE_W] - is_taken +
-          {{(SPACE_W - 1) {1'b0}}, bank_freed[b]};
+      is_room_kept = is_space_q[b*SPACE_W+:SPACE_W] + {{(SPACE_W - 1) {1'b0}}, bank_freed[b]};
+      if (is_stg_valid[2*b+1]) begin
+        is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept - 3'd2;
+      end else if (is_stg_valid[2*b]) begin
+        is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept - 3'd1;
+      end else begin
+        is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept;
+      end
     end
   end
 

@@ -11,7 +11,11 @@ module jl_bf_lanes #(
     input wire clk,
     input wire rst_n,
 
+    // The pack register clears its query valid bits without a lookup, so
+    // the load flag is left off the lane write and head paths.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire               in_load,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [       63:0] in_valid,
     input wire [(64*62)-1:0] in_query,
     input wire [  POS_W-1:0] in_wpos,
@@ -53,8 +57,8 @@ module jl_bf_lanes #(
   reg     [      POS_W-1:0] ln_advance_next;
   reg                       ln_before;
 
-  assign ln_first   = in_valid[0+:LANES] & {LANES{in_load}};
-  assign ln_second  = in_valid[LANES+:LANES] & {LANES{in_load}};
+  assign ln_first   = in_valid[0+:LANES];
+  assign ln_second  = in_valid[LANES+:LANES];
   assign lane_count = ln_count;
 
   genvar gl;

@@ -203,6 +203,11 @@ module jl_bf_lanes_chk #(
   assert property (pair_ok)
   else $error("lane given a second query without a first");
 
+  // the lanes take the query valid bits without the load flag
+  a_load_valid :
+  assert property (in_valid != '0 |-> in_load)
+  else $error("query valid bits without a lookup in the pack register");
+
   a_pop_valid :
   assert property ((head_pop & ~head_valid) == '0)
   else $error("pop of a lane with no head: %h", head_pop & ~head_valid);
