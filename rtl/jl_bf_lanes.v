@@ -68,15 +68,15 @@ module jl_bf_lanes #(
       reg  [        ROWS-1:0] ln_wr_q;
       reg  [        ROWS-1:0] ln_rd_q;
       reg  [       CNT_W-1:0] ln_count_q;
+      reg                     ln_empty_q;
+      reg  [       CNT_W-1:0] ln_count_in;
       reg  [     QUERY_W-1:0] ln_stored;
       reg  [        ROWS-1:0] ln_wr_first;
       reg  [        ROWS-1:0] ln_wr_second;
-      wire                    ln_empty;
       wire [     QUERY_W-1:0] ln_query_first;
       wire [     QUERY_W-1:0] ln_query_second;
 
-      assign ln_empty = (ln_count_q == {CNT_W{1'b0}});
-      assign ln_query_first = in_query[gl*QUERY_W+:QUERY_W];
+      assign ln_query_first  = in_query[gl*QUERY_W+:QUERY_W];
       assign ln_query_second = in_query[(LANES+gl)*QUERY_W+:QUERY_W];
 
       // head: the row at the read pointer, or the pack register query of an empty lane
@@ -87,8 +87,8 @@ module jl_bf_lanes #(
         end
       end
 
-      assign head_valid[gl] = !ln_empty || ln_first[gl];
-      assign head_query[gl*QUERY_W+:QUERY_W] = ln_empty ? ln_query_first : ln_stored;
+      assign head_valid[gl] = !ln_empty_q || ln_first[gl];
+      assign head_query[gl*QUERY_W+:QUERY_W] = ln_empty_q ? ln_query_first : ln_stored;
       assign ln_count[gl*CNT_W+:CNT_W] = ln_count_q;
 
       // Every query is written, also one that an empty lane issues in the
@@ -99,12 +99,19 @@ module jl_bf_lanes #(
         ln_wr_second = {ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]} & {ROWS{ln_second[gl]}};
       end
 
-      // pointers and count
+      // Pointers, count and empty flag. The count with this cycle's writes is
+      // formed ahead of the late pop, which then only picks the outcome.
+      always @* begin
+        ln_count_in = ln_count_q + {{(CNT_W - 1) {1'b0}}, ln_first[gl]} +
+            {{(CNT_W - 1) {1'b0}}, ln_second[gl]};
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ln_wr_q    <= {{(ROWS - 1) {1'b0}}, 1'b1};
           ln_rd_q    <= {{(ROWS - 1) {1'b0}}, 1'b1};
           ln_count_q <= {CNT_W{1'b0}};
+          ln_empty_q <= 1'b1;
         end else begin
           if (ln_second[gl]) begin
             ln_wr_q <= {ln_wr_q[ROWS-3:0], ln_wr_q[ROWS-1:ROWS-2]};
@@ -112,10 +119,13 @@ module jl_bf_lanes #(
             ln_wr_q <= {ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]};
           end
           if (head_pop[gl]) begin
-            ln_rd_q <= {ln_rd_q[ROWS-2:0], ln_rd_q[ROWS-1]};
+            ln_rd_q    <= {ln_rd_q[ROWS-2:0], ln_rd_q[ROWS-1]};
+            ln_count_q <= ln_count_in - {{(CNT_W - 1) {1'b0}}, 1'b1};
+            ln_empty_q <= (ln_count_in == {{(CNT_W - 1) {1'b0}}, 1'b1});
+          end else begin
+            ln_count_q <= ln_count_in;
+            ln_empty_q <= (ln_count_in == {CNT_W{1'b0}});
           end
-          ln_count_q <= ln_count_q + {{(CNT_W - 1) {1'b0}}, ln_first[gl]} +
-              {{(CNT_W - 1) {1'b0}}, ln_second[gl]} - {{(CNT_W - 1) {1'b0}}, head_pop[gl]};
         end
       end
 

@@ -176,17 +176,20 @@ module jl_bf_lanes_chk #(
   logic count_ok;
   logic room_ok;
   logic pair_ok;
+  logic head_ok;
   logic empty;
   always_comb begin
     count_ok = 1'b1;
     room_ok = 1'b1;
     pair_ok = 1'b1;
+    head_ok = 1'b1;
     empty = !in_load || in_valid == '0;
     for (int l = 0; l < 32; l++) begin
       automatic int n = int'(lane_count[l*4+:4]);
       if (n > ROWS) count_ok = 1'b0;
       if (in_load && n + int'(in_valid[l]) + int'(in_valid[32+l]) > ROWS) room_ok = 1'b0;
       if (in_valid[32+l] && !in_valid[l]) pair_ok = 1'b0;
+      if (head_valid[l] != (n != 0 || in_valid[l])) head_ok = 1'b0;
       if (n != 0) empty = 1'b0;
     end
   end
@@ -202,6 +205,10 @@ module jl_bf_lanes_chk #(
   a_lane_pair :
   assert property (pair_ok)
   else $error("lane given a second query without a first");
+
+  a_head_valid :
+  assert property (head_ok)
+  else $error("lane head valid differs from its count and the pack register");
 
   // the lanes take the query valid bits without the load flag
   a_load_valid :
