@@ -90,7 +90,7 @@ module jl_bf_issue #(
   end
 
   // Lane m is ahead of lane l when it comes first counting upward from the
-  // oldest lane; a head of the same bank there raises l's rank.
+  // oldest lane, and a head of the same bank there raises l's rank.
   always @* begin
     is_same  = {(LANES * LANES) {1'b0}};
     is_ahead = {(LANES * LANES) {1'b0}};

@@ -1,9 +1,8 @@
 // Filter lane queues. Lane l holds the queries of stream positions l mod 32
 // in order, takes up to two of them a cycle from the pack register and
-// offers its oldest as head; an empty lane offers the pack register query
-// directly. The oldest unissued position of the stream is found from the
-// number of queries each lane holds, and its advance is returned as query
-// credits.
+// offers its oldest as head, or the pack register query directly when it is
+// empty. The oldest unissued position of the stream is found from the number
+// of queries each lane holds, and its advance is returned as query credits.
 module jl_bf_lanes #(
     parameter ROWS  = 10,
     parameter POS_W = 10
@@ -146,7 +145,7 @@ module jl_bf_lanes #(
   // positions N - 32n to N - 32, where N is the first position at or after
   // the write position w that falls in lane l. The oldest query is therefore
   // in the lane that holds the most, and among those in the first lane from
-  // lane w mod 32 upward; this orders the lanes without comparing positions.
+  // lane w mod 32 upward, which orders the lanes without comparing positions.
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
       ln_held[l*CNT_W+:CNT_W] = ln_count[l*CNT_W+:CNT_W] +
