@@ -25,9 +25,9 @@ module jl_bf #(
     input wire [       47:0] idx_bf_mask,
     input wire               idx_bf_uncorrectable,
 
-    output reg [6:0] bf_req_pcredit_ret,
-    output reg [8:0] bf_req_qcredit_ret,
-    output reg [3:0] bf_req_ecredit_ret,
+    output reg  [6:0] bf_req_pcredit_ret,
+    output wire [8:0] bf_req_qcredit_ret,
+    output wire [3:0] bf_req_ecredit_ret,
 
     output wire        bf_prb_valid,
     output wire [ 6:0] bf_prb_slot,
@@ -398,7 +398,10 @@ module jl_bf #(
 
   // Credit returns. Two releases and an arrival can return more probe-work
   // credits than the port carries in one cycle, so the excess waits a cycle.
-  // The query and entry returns always fit their ports.
+  // The query and entry returns are sums of two registers and always fit
+  // their ports. They are not registered again, because every register in
+  // the credit loop holds each reservation a cycle longer, and one more
+  // would make a stream of half IPv6 lookups stall on query credits.
   reg  [7:0] bf_credit_owed_q;
   wire [8:0] bf_credit_sum;
   wire       bf_credit_over;
@@ -409,18 +412,16 @@ module jl_bf #(
   assign bf_credit_over = (bf_credit_sum > 9'd127);
   assign bf_pk_qsurplus = bf_pk_valid ? bf_pk_qcredit : 6'd0;
   assign bf_pk_esurplus = bf_pk_valid ? bf_pk_ecredit : 3'd0;
+  assign bf_req_qcredit_ret = {3'b000, bf_pk_qsurplus} + bf_lane_qcredit;
+  assign bf_req_ecredit_ret = {1'b0, bf_pk_esurplus} + bf_rel_ecredit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bf_req_pcredit_ret <= 7'd0;
-      bf_req_qcredit_ret <= 9'd0;
-      bf_req_ecredit_ret <= 4'd0;
       bf_credit_owed_q   <= 8'd0;
     end else begin
       bf_req_pcredit_ret <= bf_credit_over ? 7'd127 : bf_credit_sum[6:0];
       bf_credit_owed_q   <= bf_credit_over ? bf_credit_sum[7:0] - 8'd127 : 8'd0;
-      bf_req_qcredit_ret <= {3'b000, bf_pk_qsurplus} + bf_lane_qcredit;
-      bf_req_ecredit_ret <= {1'b0, bf_pk_esurplus} + bf_rel_ecredit;
     end
   end
 
