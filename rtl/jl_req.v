@@ -145,8 +145,7 @@ module jl_req (
   // straight into the free counts, which are the registers the intake
   // compares. Holding them in a return register first, as the probe-work
   // returns are, would keep every reservation a cycle longer, and a stream
-  // of half IPv6 lookups would then stall on query credits about one cycle
-  // in twenty.
+  // of half IPv6 lookups would then stall on query credits.
   wire [QFREE_W-1:0] req_qtake = !req_accept ? {QFREE_W{1'b0}} : (in_family ? QRESERVE_V6 : QRESERVE_V4);
   wire [EFREE_W-1:0] req_etake = !req_accept ? {EFREE_W{1'b0}} : (in_family ? ERESERVE_V6 : ERESERVE_V4);
 
