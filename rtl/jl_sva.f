@@ -1,4 +1,5 @@
 rtl/sva/jl_bf_chk.sv
+rtl/sva/jl_bf_front_chk.sv
 rtl/sva/jl_csr_chk.sv
 rtl/sva/jl_idx_chk.sv
 rtl/sva/jl_prb_chk.sv
