@@ -861,14 +861,13 @@ entry credits, one per group of eight queried lengths of a lookup in
 flight. A request is accepted only when at least 48 query credits and 6
 entry credits are free. An IPv4 lookup then holds 16 query and 2 entry
 credits and an IPv6 lookup 48 and 6. The credits it does not use are free
-again eight cycles after acceptance, and the rest come back as its queries
+again six cycles after acceptance, and the rest come back as its queries
 are sent to the filter banks and as it leaves the filter stage. For
 example, an IPv6 lookup with 20 queried lengths gives back 28 query credits
-and 3 entry credits after eight cycles, 20 query credits as its queries go
+and 3 entry credits after six cycles, 20 query credits as its queries go
 out and 3 entry credits when its answers are complete. Intake therefore
-stalls on filter credits when filter queries wait for busy banks, and in a
-long run of IPv6 lookups, which is accepted at about 0.8 a cycle when the
-lookups query few lengths.
+stalls on filter credits only when many queries wait for busy filter banks
+or many lookups of many lengths are in flight.
 
 Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
 and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
