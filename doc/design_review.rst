@@ -259,3 +259,68 @@ and R11 are the faults of the earlier plan that led to the rework.
      - Budget lines corrected, and the synthesized count per part is given
        in design.rst.
      - synthesis of jl_bf alone
+
+Review of the filter intake for many lengths
+--------------------------------------------
+
+A budget check of the filter intake against a route table shaped like a
+public one, with a cycle model that assumes route counts per /16 that fall
+with rank, gave rows R12 to R15 before the intake was redesigned. The new
+intake (one query stream over 32 lanes, query and entry credits) was then
+written into design.rst and read by a reviewer who had no part in it and saw
+only the requirements and that design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R12
+     - On a public-shaped table a lookup queries 10 to 20 lengths on
+       average, with two peaks (IPv4 about 6 to 11, IPv6 about 20 to 40).
+       Sixteen issue slots a cycle give at most 16 over that mean, 0.82 on
+       the densest spread, and a cycle model gives 0.70 to 0.78. A first
+       budget of "a stream averaging 12 at 0.99" did not describe that
+       table.
+     - high
+     - The rate budget is set on the new table's own measured distribution
+       of queried lengths, and the intake has 32 slots as one stream over
+       32 lanes.
+     - dv/unit/bf (stream drawn from the measured distribution);
+       t_perf_lookup on the public-shaped table (make perf)
+   * - R13
+     - The 16-entry reassembly ring holds one entry per eight lengths from
+       window to release, at least 5 cycles and about 9 for 48 queries over
+       32 banks. Two 48-length or four 32-length lookups fill it, so by
+       Little's law runs of long lookups are capped at 0.22 to 0.45 lookups
+       a cycle whatever the slot count.
+     - critical
+     - The ring has 64 entries, sized by Little's law in design.rst
+       ("Sizing"), and is counted in the cell shares.
+     - dv/unit/bf runs of 32- and 48-length lookups
+   * - R14
+     - A bank queue uses three entries and takes two queries a cycle. With
+       32 queries spread over 32 banks about 2.6 banks a cycle get three or
+       more, so 32 slots in lookup-sized windows give about 22 reads a
+       cycle: 0.68 lookups a cycle at 32 lengths. Four ports and 8-entry
+       queues would exceed a 250,000-cell cap.
+     - high
+     - A query that finds its bank full waits only in its own lane, so two
+       ports a bank carry about 29 queries a cycle. Queues have six entries.
+       The cap is 350,000 cells with per-part shares set before the RTL.
+     - dv/unit/bf rates; make synth per-part cell counts
+   * - R15
+     - The measured probe figure counts lookups matched from the index,
+       which need no probe, while the printed prediction is for lookups
+       matched above /16, so the two do not compare. On the new table
+       equation (3) with the measured false-positive rate of 0.0032 per
+       query gives 1.01 to 1.03 overall and 1.04 to 1.05 for IPv6 alone.
+     - medium
+     - The prediction is printed for the same quantity as the measurement,
+       over the measured mix of short and long matches, and per family for
+       lookups matched above /16. The figure is reported as measured.
+     - t_perf_lookup on both tables
