@@ -76,8 +76,8 @@ its head to the head's bank, up to two a bank per cycle. Each bank reads
 one word a cycle, the read answers every queued query for that word, and
 the bank hands the answers to reassembly one a cycle. A query is positive
 when all six of its bits are set or the word's parity is bad. Reassembly
-holds 64 entries of eight slots in arrival order and releases the oldest
-lookup once none of its slots is pending. A lookup with no positive length,
+holds 64 entries of sixteen slots in arrival order and releases the
+oldest lookup, and the one after it, once none of their slots is pending. A lookup with no positive length,
 or with an uncorrectable index entry, goes straight to ``jl_rob``. The
 section "Filter stage" below gives the details.
 
@@ -485,8 +485,8 @@ jl_req to jl_bf
    bits, upper 32 zero for IPv4) and ``_uncorrectable``.
    ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret`` (4 bits)
    return query and reassembly entry credits (see "Credits" under "Filter
-   stage"). ``jl_req`` admits a lookup only when 48 query credits and 6
-   entry credits are free, and reserves 16 and 2 for IPv4 or 48 and 6 for
+   stage"). ``jl_req`` admits a lookup only when 48 query credits and 3
+   entry credits are free, and reserves 16 and 1 for IPv4 or 48 and 3 for
    IPv6.
 
 Probe-work credit returns
@@ -494,10 +494,11 @@ Probe-work credit returns
    counts returned in this cycle.
 
 jl_bf to jl_prb
-   ``bf_prb_valid`` with ``_slot``, ``_family``, ``_prefix``, ``_pos`` (bit
+   ``bf_prb0_valid`` (even slots, lane 0) and ``bf_prb1_valid`` (odd slots,
+   lane 1), each with ``_slot``, ``_family``, ``_prefix``, ``_pos`` (bit
    ``i`` is length ``17 + i``, never zero), ``_short_valid``, ``_short_len``
-   and ``_short_nh``; at most one a cycle, never refused. ``jl_prb`` holds a
-   context per slot, so there is always room.
+   and ``_short_nh``; at most one a port a cycle, never refused. ``jl_prb``
+   holds a context per slot, so there is always room.
 
 Results into jl_rob
    ``bf_rob_*``, ``prb_rob0_*`` and ``prb_rob1_*`` each carry ``valid``,
@@ -607,7 +608,7 @@ Filter stage
 
 The filter stage (``jl_bf``) takes one lookup a cycle from the front end
 and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
-or to ``jl_rob`` when it has none. Every queried length of a lookup, up to
+or to ``jl_rob`` when it has none, up to two lookups a cycle. Every queried length of a lookup, up to
 all 48, becomes one query, and the queries of all lookups form one stream
 that is cut into 32 lanes. A lookup therefore costs its query count over
 32 issue slots and never more, whatever the number of its lengths, and no
@@ -626,7 +627,7 @@ one module each.
        check, entry allocation, credit returns at the mask
    * - lanes
      - ``jl_bf_lanes``
-     - 32 lane queues of ``BF_LANE_ROWS`` (10) queries, the oldest query,
+     - 32 lane queues of ``BF_LANE_ROWS`` (14) queries, the oldest query,
        query credit returns
    * - issue
      - ``jl_bf_issue``
@@ -638,8 +639,9 @@ one module each.
        one tester, one answer port; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
-     - 64 entries of eight slots, lookup records, in-order release, the
-       positive-length stage, credit returns at release
+     - 64 entries of sixteen slots, lookup records, in-order release of up
+       to two lookups a cycle, two positive-length stages, credit returns at
+       release
    * - parity
      - ``jl_bf_perr``
      - error log, dropped-record count, repair reports
@@ -689,10 +691,11 @@ queues and reassembly, at a cycle of latency. Also in cycle t, ``w``
 advances by ``k`` and the entry pointer by the span, both from registers,
 so the rank logic is the only deep path of the cycle.
 
-A query's tag is its reassembly entry and slot, 9 bits: rank ``r`` of a
-lookup whose first entry is ``e`` goes to entry ``e + r / 8``, slot
-``r mod 8``. The span is ``ceil(k / 8)``, and 1 for a lookup with no query,
-which still needs its record.
+A query's tag is its reassembly entry and slot, 10 bits: rank ``r`` of a
+lookup whose first entry is ``e`` goes to entry ``e + r / 16``, slot
+``r mod 16``. The span is ``ceil(k / 16)``, and 1 for a lookup with no
+query, which still needs its record. An IPv4 lookup always takes one entry
+and an IPv6 lookup at most three.
 
 Credits
 ~~~~~~~
@@ -700,12 +703,12 @@ Credits
 The front end never stalls, so ``jl_bf`` must always have room for what
 arrives. ``jl_req`` keeps two pools besides the probe-work credits:
 
-* query credits, ``32 x BF_LANE_ROWS`` (320), for places in the lanes;
+* query credits, ``32 x BF_LANE_ROWS`` (448), for places in the lanes;
 * entry credits, 64, for reassembly entries.
 
-A lookup is accepted only when at least 48 query credits and 6 entry
+A lookup is accepted only when at least 48 query credits and 3 entry
 credits are free, whatever its family, so the check is a compare of two
-registers. It then reserves 16 and 2 (IPv4) or 48 and 6 (IPv6). In the
+registers. It then reserves 16 and 1 (IPv4) or 48 and 3 (IPv6). In the
 cycle after the pack register is loaded, ``jl_bf`` returns the surplus
 (reserved queries less ``k``, reserved entries less the span) and, every
 cycle, the query credits freed by the lanes and the entry credits of the
@@ -779,37 +782,48 @@ the held word.
 Reassembly
 ~~~~~~~~~~
 
-Reassembly is a ring of 64 entries of eight slots in arrival order. A
+Reassembly is a ring of 64 entries of sixteen slots in arrival order. A
 lookup takes ``span`` adjacent entries, allocated in the pack register
 cycle, and its first entry holds the lookup's record. Every entry holds a
 pending and a positive bit per slot, and the pending bits of the lookup's
 ``k`` slots are set at allocation. The 32 answer ports clear pending bits
-and set positive bits through a decode of their tags. The head lookup is
-released when none of its entries has a pending slot, counting this
-cycle's answers, so a lookup leaves in the cycle its last answer arrives.
+and set positive bits through a decode of their tags. A lookup is complete
+when none of its entries has a pending slot, counting this cycle's answers,
+so a lookup can leave in the cycle its last answer arrives.
 
-Release runs at one lookup a cycle, the arrival rate. When the head goes to
-``jl_prb`` and the next lookup has a single entry, is not a follower, has
-all its answers and no positive slot, the next lookup goes to ``jl_rob`` in
-the same cycle, as before. Every entry is judged as if it were the head
-(complete, any positive slot, whether the lookup after it can be paired),
-so release, port and pairing are single-bit selects by the head pointer.
+Release. Arrival is one lookup a cycle, so release must be able to run
+faster, or every cycle in which the head waits for an answer would be lost
+for good and the backlog would grow to whatever the credits allow, which is
+latency. Reassembly therefore releases the head and the lookup after it in
+the same cycle when both are complete. Their reorder slots are consecutive,
+so one is even and one odd. ``jl_prb`` takes a lookup on each lane's own
+port (``bf_prb0_*`` for even slots, ``bf_prb1_*`` for odd ones), and
+``jl_rob`` takes one on ``bf_rob_*``. Two lookups with positive slots go to
+the two probe ports, one with and one without to a probe port and to
+``jl_rob``, and when neither has a positive slot only the head leaves,
+because ``jl_rob`` has one port for the filter stage. Every entry is judged
+as if it were the head (complete, any positive slot, and the same for the
+lookup that starts after its span), so the release, the ports and the pair
+are single-bit selects by the head pointer, and both possible next head
+pointers are summed before the pair is known.
 
 A lookup with no positive slot goes to ``jl_rob`` from the release
 register. A lookup with a positive slot takes one more stage: the release
-register holds its positive slots in rank order (six entries of eight),
-and the positive-length stage computes the ranks of its queried mask again
-and sets bit ``i`` of ``bf_prb_pos`` when length ``17 + i`` is queried and
-the slot of its rank is positive. Storing the ranks of every lookup instead
-would cost 288 bits an entry. A follower takes the positive lengths of the
-lookup released just before it, which is its leader, and goes to the same
-port; when the leader is still in the positive-length stage the follower
-takes the value that stage produces. A later pipeline stage returns
-``popcount(mask) - popcount(positive)`` probe-work credits for a lookup to
-``jl_prb`` and ``popcount(mask)`` for one to ``jl_rob``, as before. The two
-release ports carry different slots in a cycle, and ``jl_rob`` stores each
-result by slot, so a lookup sent to ``jl_rob`` may arrive a cycle before an
-older one sent to ``jl_prb``.
+register holds its positive slots in rank order (three entries of
+sixteen), and the positive-length stage of its port computes the ranks of
+its queried mask again and sets bit ``i`` of ``bf_prb*_pos`` when length
+``17 + i`` is queried and the slot of its rank is positive. Storing the
+ranks of every lookup instead would cost 288 bits an entry. A follower takes
+the positive lengths of the lookup released just before it, which is its
+leader, and goes to the other probe port or, with its leader, to
+``jl_rob``; when the leader is released in the same cycle or is still in
+its positive-length stage, the follower takes the value that stage
+produces. A later pipeline stage returns ``popcount(mask) -
+popcount(positive)`` probe-work credits for each lookup sent to ``jl_prb``
+and ``popcount(mask)`` for one sent to ``jl_rob``, and the span of each
+released lookup as entry credits. The release ports carry different slots
+in a cycle, and ``jl_rob`` stores each result by slot, so a lookup sent to
+``jl_rob`` may arrive a cycle before an older one sent to ``jl_prb``.
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -885,64 +899,91 @@ mean 1), and two ports a bank turn away 3.3 of 32 heads a cycle on average.
 A turned-away head only waits in its lane, so two ports a bank carry about
 29 queries a cycle, well above the mean.
 
-Lanes. The lanes hold the query credits, and every accepted lookup holds
-its whole reservation for the cycles until its surplus returns: the front
+Lanes and ring. The lanes hold the query credits, and every accepted
+lookup holds its whole reservation until its surplus returns: the front
 end's four cycles, the pack register, and the two register stages of the
-return, about 7 cycles. At one lookup a cycle with 30% IPv6 that is
-about 7 x (0.7 x 16 + 0.3 x 48) = 180 credits, and an all-IPv6 stream needs
-7 x 48 = 336. Little's law adds the queries that wait in the lanes, the mean
-count times their wait of one to three cycles. Ten rows (320 credits, with
-48 kept free) carry the mixed stream with room, and an all-IPv6 stream of
-few lengths at about 0.8.
+return, about 7 cycles. At one lookup a cycle with 30% IPv6 that is about 7
+x (0.7 x 16 + 0.3 x 48) = 180 credits, and an all-IPv6 stream needs 7 x 48
+= 336. Little's law adds the queries that wait in the lanes and banks: the
+mean count times their wait, which grows quickly as the banks' load nears
+one query a cycle. The ring holds, by the same law, one to three entries a
+lookup for the same 7 cycles of reservation plus the lookup's time in the
+stage, about 10 cycles.
 
-Ring. Little's law: at one lookup a cycle with a mean span of about 2.3
-entries, and about 7 cycles from allocation to release plus the
-reservation of the front end (about 7 x 3.2 entries), the ring holds about
-40 entries in the mean. 64 entries leave headroom for a run of 48-length
-lookups (six entries each, at 0.5 lookups a cycle, about 10 cycles in the
-stage: 30 entries, plus 2 x 6 reserved).
+Release. Arrival is one lookup a cycle, so a release that runs at one
+lookup a cycle keeps every cycle in which the head is incomplete as backlog
+for good, and the backlog grows until the credits stop intake. The lookups
+then wait in the stage for as many cycles as the credits allow, which a
+median of 24 cycles for the whole block cannot take. Releasing up to two a
+cycle lets the backlog drain after each such cycle.
 
-A cycle model of this design (queues, ports, room lag, in-order release,
-both credit pools) was run before the RTL with a synthetic mix (70% IPv4
-with 4 to 12 lengths, 30% IPv6 with 18 to 42) and gave these rates.
+The route generator's public-shaped table gives a mean of 18.3 queried
+lengths per lookup, with 12% of lookups at none and 13% at 46
+(``dv/tests/cases/queried_lengths_public.txt``), so each bank gets 0.57
+queries a cycle at one lookup a cycle. A cycle model of this design
+(queues, ports, room lag, in-order release, both credit pools, front-end
+delay) was run before the RTL on that distribution, with these results
+(lookups per cycle, and the model's median cycles from acceptance to
+release, which leaves out the release register and positive-length stage).
 
 .. list-table::
    :header-rows: 1
 
-   * - ports a bank, queue, lane rows, entries
-     - mixed
+   * - release a cycle, queue, lane rows, entries x slots
+     - public-shaped
+     - median
      - 32-length run
      - 48-length run
-     - IPv6, 5 lengths
-   * - 2, 4, 8, 64
-     - 0.977
-     - 0.55
-     - 0.38
-     - 0.83
-   * - 2, 4, 12, 64
-     - 0.997
-     - 0.60
-     - 0.41
-     - 1.00
-   * - 2, 6, 10, 64
-     - 0.998
+   * - 1, 6, 10, 64 x 8
+     - 0.962
+     - 16
      - 0.68
      - 0.46
-     - 1.00
-   * - 4, 8, 12, 64
+   * - 1, 6, 16, 128 x 8
      - 0.998
-     - 0.74
-     - 0.50
-     - 1.00
+     - 23
+     - 0.70
+     - 0.48
+   * - 2, 6, 16, 128 x 8
+     - 0.999
+     - 13
+     - 0.70
+     - 0.48
+   * - 2, 4, 16, 64 x 16
+     - 0.988
+     - 16
+     - 0.62
+     - 0.41
+   * - 2, 6, 14, 64 x 16
+     - 0.995
+     - 13
+     - 0.70
+     - 0.47
+   * - 2, 6, 16, 64 x 16
+     - 0.999
+     - 13
+     - 0.71
+     - 0.48
+   * - 2, 8, 12, 64 x 16
+     - 0.998
+     - 12
+     - 0.75
+     - 0.51
 
-Four ports a bank gain little over two and would double the issue stage, so
-we take two ports, six-entry queues, ten lane rows and 64 entries.
+A release of one lookup a cycle needs large pools for the rate and then
+pays ten cycles of median latency for them. With two a cycle, sixteen
+slots an entry halve the record storage of the ring at no cost in rate.
+The lanes and bank queues hold every waiting query, at about 4 cells a
+stored bit in the lanes and 8 in the bank queues, so their sizes are a
+trade of rate against the cell cap. We take two ports a bank, six-entry
+queues, fourteen lane rows (0.995 in the model) and 64 entries of sixteen
+slots.
 
 Latency
 ~~~~~~~
 
 An unloaded lookup takes 6 cycles from ``idx_bf_valid`` to
-``bf_prb_valid`` when no two of its queried words share a bank, and one
+``bf_prb0_valid`` or ``bf_prb1_valid`` when no two of its queried words share a bank, and one
 more cycle for each further query in one bank. A lookup whose queries all
 test negative reaches ``bf_rob_valid`` in 5, and one with no query in 2.
 
@@ -965,7 +1006,7 @@ test negative reaches ``bf_rob_valid`` in 5, and one with no query in 2.
    * - t+5
      - positive lengths, output register
    * - t+6
-     - ``bf_prb_valid``
+     - ``bf_prb0_valid`` or ``bf_prb1_valid``
 
 Against the previous design a lookup that probes pays one cycle, for the
 positive-length stage, and the pack register costs nothing, because it
@@ -979,11 +1020,11 @@ Full queues
 
    * - queue
      - when full
-   * - lanes (32 x 10)
+   * - lanes (32 x 14)
      - never overflow: ``jl_req`` admits a lookup only with 48 free query
        credits
    * - reassembly (64 entries)
-     - never overflows: ``jl_req`` admits a lookup only with 6 free entry
+     - never overflows: ``jl_req`` admits a lookup only with 3 free entry
        credits
    * - bank queue (6)
      - the lane head waits
@@ -1018,9 +1059,11 @@ Cell budget
 ~~~~~~~~~~~
 
 The filter stage must stay at 350,000 cells or fewer at full size
-(``BF_WORD_AW`` 12). The shares below were set before the RTL. The
-measured column is the synthesis of ``jl_bf`` alone at full size with the
-parts kept as units.
+(``BF_WORD_AW`` 12). The shares below were set before the RTL, from the
+measured cost of the previous design's parts (its input buffer took 3.7
+cells a stored bit, a four-entry bank 1,840 cells, a 48-way select of 53
+bits about 1,560 cells). The measured column is the synthesis of ``jl_bf``
+alone at full size with the parts kept as units.
 
 .. list-table::
    :header-rows: 1
@@ -1033,25 +1076,26 @@ parts kept as units.
      - ranks, 32 lanes x (48 + 16) sources x 53 bits, pack register of 64
        queries and the record
    * - lanes
-     - 60,000
-     - 32 x 10 x 62 bits, two writes and one read a lane, head positions
+     - 100,000
+     - 32 x 14 x 63 bits, two writes and one read a lane, oldest position
    * - issue
-     - 50,000
-     - 32 x 32 same-bank compares, 64 ports x 32 sources x 57 bits, staging
+     - 45,000
+     - same-bank order of 32 heads, 64 ports x 32 sources x 58 bits,
+       staging
    * - banks (32)
-     - 85,000
-     - about 2,600 a bank: six-entry queue, age order, word compare, held
+     - 75,000
+     - about 2,350 a bank: six-entry queue, age order, word compare, held
        word, one tester
    * - reassembly
-     - 60,000
-     - 64 x 8 slots, 32 answer ports decoded onto 512 slots, lookup records,
-       release, positive-length stage
+     - 55,000
+     - 64 x 16 slots, 32 answer ports decoded onto 1,024 slots, 64 lookup
+       records, release of two, two positive-length stages
    * - parity and top
-     - 15,000
+     - 10,000
      - parity log and reports, credit sums, statistics, engine ports, 128
        RAM macros
    * - total
-     - 335,000
+     - 350,000
      -
 
 
