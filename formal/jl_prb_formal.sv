@@ -14,6 +14,14 @@ module jl_prb_formal #(
     input logic        lkp_short_valid,
     input logic [ 4:0] lkp_short_len,
     input logic [19:0] lkp_short_nh,
+    input logic        lkp1_valid,
+    input logic [ 6:0] lkp1_slot,
+    input logic        lkp1_family,
+    input logic [63:0] lkp1_prefix,
+    input logic [47:0] lkp1_pos,
+    input logic        lkp1_short_valid,
+    input logic [ 4:0] lkp1_short_len,
+    input logic [19:0] lkp1_short_nh,
 
     input logic                    eng_init_req,
     input logic                    eng_req,
@@ -46,14 +54,22 @@ module jl_prb_formal #(
       .clk                (clk),
       .rst_n              (rst_n),
       .csr_seed           (JL_SEED_DEFAULT),
-      .bf_prb_valid       (lkp_valid),
-      .bf_prb_slot        (lkp_slot),
-      .bf_prb_family      (lkp_family),
-      .bf_prb_prefix      (lkp_prefix),
-      .bf_prb_pos         (lkp_pos),
-      .bf_prb_short_valid (lkp_short_valid),
-      .bf_prb_short_len   (lkp_short_len),
-      .bf_prb_short_nh    (lkp_short_nh),
+      .bf_prb0_valid      (lkp_valid),
+      .bf_prb0_slot       (lkp_slot),
+      .bf_prb0_family     (lkp_family),
+      .bf_prb0_prefix     (lkp_prefix),
+      .bf_prb0_pos        (lkp_pos),
+      .bf_prb0_short_valid(lkp_short_valid),
+      .bf_prb0_short_len  (lkp_short_len),
+      .bf_prb0_short_nh   (lkp_short_nh),
+      .bf_prb1_valid      (lkp1_valid),
+      .bf_prb1_slot       (lkp1_slot),
+      .bf_prb1_family     (lkp1_family),
+      .bf_prb1_prefix     (lkp1_prefix),
+      .bf_prb1_pos        (lkp1_pos),
+      .bf_prb1_short_valid(lkp1_short_valid),
+      .bf_prb1_short_len  (lkp1_short_len),
+      .bf_prb1_short_nh   (lkp1_short_nh),
       .rob_prb_head       (head),
       .prb_rob0_valid     (res0_valid),
       .prb_rob0_slot      (res0_slot),
@@ -109,6 +125,7 @@ module jl_prb_formal #(
       eng_init_q <= 1'b0;
     end else begin
       if (lkp_valid) busy_q[lkp_slot] <= 1'b1;
+      if (lkp1_valid) busy_q[lkp1_slot] <= 1'b1;
       if (res0_valid) busy_q[res0_slot] <= 1'b0;
       if (res1_valid) busy_q[res1_slot] <= 1'b0;
       eng_req_q  <= eng_req && !eng_done;
@@ -120,14 +137,18 @@ module jl_prb_formal #(
     eng_fields_q <= eng_fields;
   end
 
-  // Input contract. A lookup takes a free slot with at least one positive
-  // length, and engine requests hold their fields until
+  // Input contract. A lookup takes a free slot of its port's parity with at
+  // least one positive length, and engine requests hold their fields until
   // done. The engine never asks for a bucket access during initialisation.
   always @(*) begin
-    if (!rst_n) assume (!lkp_valid && !eng_req && !eng_init_req);
+    if (!rst_n) assume (!lkp_valid && !lkp1_valid && !eng_req && !eng_init_req);
     if (lkp_valid) begin
-      assume (!busy_q[lkp_slot] && lkp_pos != '0);
+      assume (!busy_q[lkp_slot] && !lkp_slot[0] && lkp_pos != '0);
       assume (lkp_family || lkp_pos[47:16] == '0);
+    end
+    if (lkp1_valid) begin
+      assume (!busy_q[lkp1_slot] && lkp1_slot[0] && lkp1_pos != '0);
+      assume (lkp1_family || lkp1_pos[47:16] == '0);
     end
     if (eng_req_q) assume (eng_req && eng_fields == eng_fields_q);
     if (eng_init_q) assume (eng_init_req);

@@ -5,9 +5,12 @@ module jl_prb_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic        bf_prb_valid,
-    input logic [ 6:0] bf_prb_slot,
-    input logic [47:0] bf_prb_pos,
+    input logic        bf_prb0_valid,
+    input logic [ 6:0] bf_prb0_slot,
+    input logic [47:0] bf_prb0_pos,
+    input logic        bf_prb1_valid,
+    input logic [ 6:0] bf_prb1_slot,
+    input logic [47:0] bf_prb1_pos,
     input logic        prb_rob0_valid,
     input logic [ 6:0] prb_rob0_slot,
     input logic        prb_rob1_valid,
@@ -81,10 +84,15 @@ module jl_prb_chk #(
         age_q[i]  <= 0;
       end
     end else begin
-      if (bf_prb_valid) begin
-        busy_q[bf_prb_slot] <= 1'b1;
-        owed_q[bf_prb_slot] <= $countones(bf_prb_pos);
-        paid_q[bf_prb_slot] <= 0;
+      if (bf_prb0_valid) begin
+        busy_q[bf_prb0_slot] <= 1'b1;
+        owed_q[bf_prb0_slot] <= $countones(bf_prb0_pos);
+        paid_q[bf_prb0_slot] <= 0;
+      end
+      if (bf_prb1_valid) begin
+        busy_q[bf_prb1_slot] <= 1'b1;
+        owed_q[bf_prb1_slot] <= $countones(bf_prb1_pos);
+        paid_q[bf_prb1_slot] <= 0;
       end
       if (issue0) paid_q[l0_slot] <= paid_q[l0_slot] + 1;
       if (issue1) paid_q[l1_slot] <= paid_q[l1_slot] + 1;
@@ -116,12 +124,22 @@ module jl_prb_chk #(
   endfunction
 
   // slots
-  a_accept_free :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_prb_valid |-> !busy_q[bf_prb_slot])
-  else $error("slot %0d accepted while in use", bf_prb_slot);
+  a_accept_free0 :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_prb0_valid |-> !busy_q[bf_prb0_slot])
+  else $error("slot %0d accepted while in use", bf_prb0_slot);
+
+  a_accept_free1 :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_prb1_valid |-> !busy_q[bf_prb1_slot])
+  else $error("slot %0d accepted while in use", bf_prb1_slot);
+
+  a_accept_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bf_prb0_valid |-> !bf_prb0_slot[0]) and (bf_prb1_valid |-> bf_prb1_slot[0]))
+  else $error("lookup on the port of the other slot parity");
 
   a_accept_pos :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_prb_valid |-> (bf_prb_pos != '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bf_prb0_valid |-> (bf_prb0_pos != '0)) and (bf_prb1_valid |-> (bf_prb1_pos != '0)))
   else $error("lookup without positive length");
 
   a_result0_once :
@@ -308,9 +326,12 @@ bind jl_prb jl_prb_chk #(
 ) u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .bf_prb_valid       (bf_prb_valid),
-    .bf_prb_slot        (bf_prb_slot),
-    .bf_prb_pos         (bf_prb_pos),
+    .bf_prb0_valid      (bf_prb0_valid),
+    .bf_prb0_slot       (bf_prb0_slot),
+    .bf_prb0_pos        (bf_prb0_pos),
+    .bf_prb1_valid      (bf_prb1_valid),
+    .bf_prb1_slot       (bf_prb1_slot),
+    .bf_prb1_pos        (bf_prb1_pos),
     .prb_rob0_valid     (prb_rob0_valid),
     .prb_rob0_slot      (prb_rob0_slot),
     .prb_rob1_valid     (prb_rob1_valid),

@@ -29,14 +29,22 @@ module tb;
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
   logic [6263:0] csr_seed;
-  logic          bf_prb_valid = 1'b0;
-  logic [   6:0] bf_prb_slot = '0;
-  logic          bf_prb_family = 1'b0;
-  logic [  63:0] bf_prb_prefix = '0;
-  logic [  47:0] bf_prb_pos = '0;
-  logic          bf_prb_short_valid = 1'b0;
-  logic [   4:0] bf_prb_short_len = '0;
-  logic [  19:0] bf_prb_short_nh = '0;
+  logic          bf_prb0_valid = 1'b0;
+  logic [   6:0] bf_prb0_slot = '0;
+  logic          bf_prb0_family = 1'b0;
+  logic [  63:0] bf_prb0_prefix = '0;
+  logic [  47:0] bf_prb0_pos = '0;
+  logic          bf_prb0_short_valid = 1'b0;
+  logic [   4:0] bf_prb0_short_len = '0;
+  logic [  19:0] bf_prb0_short_nh = '0;
+  logic          bf_prb1_valid = 1'b0;
+  logic [   6:0] bf_prb1_slot = '0;
+  logic          bf_prb1_family = 1'b0;
+  logic [  63:0] bf_prb1_prefix = '0;
+  logic [  47:0] bf_prb1_pos = '0;
+  logic          bf_prb1_short_valid = 1'b0;
+  logic [   4:0] bf_prb1_short_len = '0;
+  logic [  19:0] bf_prb1_short_nh = '0;
   logic [   6:0] rob_prb_head = '0;
   wire           prb_rob0_valid;
   wire  [   6:0] prb_rob0_slot;
@@ -73,14 +81,22 @@ module tb;
       .clk                (clk),
       .rst_n              (rst_n),
       .csr_seed           (csr_seed),
-      .bf_prb_valid       (bf_prb_valid),
-      .bf_prb_slot        (bf_prb_slot),
-      .bf_prb_family      (bf_prb_family),
-      .bf_prb_prefix      (bf_prb_prefix),
-      .bf_prb_pos         (bf_prb_pos),
-      .bf_prb_short_valid (bf_prb_short_valid),
-      .bf_prb_short_len   (bf_prb_short_len),
-      .bf_prb_short_nh    (bf_prb_short_nh),
+      .bf_prb0_valid      (bf_prb0_valid),
+      .bf_prb0_slot       (bf_prb0_slot),
+      .bf_prb0_family     (bf_prb0_family),
+      .bf_prb0_prefix     (bf_prb0_prefix),
+      .bf_prb0_pos        (bf_prb0_pos),
+      .bf_prb0_short_valid(bf_prb0_short_valid),
+      .bf_prb0_short_len  (bf_prb0_short_len),
+      .bf_prb0_short_nh   (bf_prb0_short_nh),
+      .bf_prb1_valid      (bf_prb1_valid),
+      .bf_prb1_slot       (bf_prb1_slot),
+      .bf_prb1_family     (bf_prb1_family),
+      .bf_prb1_prefix     (bf_prb1_prefix),
+      .bf_prb1_pos        (bf_prb1_pos),
+      .bf_prb1_short_valid(bf_prb1_short_valid),
+      .bf_prb1_short_len  (bf_prb1_short_len),
+      .bf_prb1_short_nh   (bf_prb1_short_nh),
       .rob_prb_head       (rob_prb_head),
       .prb_rob0_valid     (prb_rob0_valid),
       .prb_rob0_slot      (prb_rob0_slot),
@@ -571,9 +587,13 @@ module tb;
   endfunction
 
   // results, credits and statistics
+  int both_ports = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (bf_prb_valid) slot_arrived[bf_prb_slot] = cyc;
+      if (bf_prb0_valid) slot_arrived[bf_prb0_slot] = cyc;
+      if (bf_prb1_valid) slot_arrived[bf_prb1_slot] = cyc;
+      if (bf_prb0_valid && bf_prb1_valid) both_ports++;
       if (prb_rob0_valid) check_result(0, prb_rob0_slot, prb_rob0_kind, prb_rob0_nh, prb_rob0_len);
       if (prb_rob1_valid) check_result(1, prb_rob1_slot, prb_rob1_kind, prb_rob1_nh, prb_rob1_len);
       if (prb_rob0_valid && prb_rob1_valid && prb_rob0_slot == prb_rob1_slot)
@@ -600,8 +620,10 @@ module tb;
   end
 
   // one lookup to the probe unit, in the next cycle
+  // With hold set the lookup stays on its port and the next call sends the
+  // following slot, on the other port, in the same cycle.
   task automatic send_lookup(bit fam, bit [63:0] pfx, bit [47:0] pos, bit timed = 0,
-                             int exact = -1);
+                             int exact = -1, bit hold = 0);
     int s;
     bit sv = 1'($urandom_range(1));
     int slen = $urandom_range(16);
@@ -617,17 +639,31 @@ module tb;
     credit_expect += $countones(pos);
     probes_expect += slot_expect[s].probes;
     misses_expect += slot_expect[s].probes - slot_expect[s].probe_hit;
-    bf_prb_valid = 1'b1;
-    bf_prb_slot = 7'(s);
-    bf_prb_family = fam;
-    bf_prb_prefix = pfx;
-    bf_prb_pos = pos;
-    bf_prb_short_valid = sv;
-    bf_prb_short_len = 5'(slen);
-    bf_prb_short_nh = snh;
+    if (s % 2 == 0) begin
+      bf_prb0_valid = 1'b1;
+      bf_prb0_slot = 7'(s);
+      bf_prb0_family = fam;
+      bf_prb0_prefix = pfx;
+      bf_prb0_pos = pos;
+      bf_prb0_short_valid = sv;
+      bf_prb0_short_len = 5'(slen);
+      bf_prb0_short_nh = snh;
+    end else begin
+      bf_prb1_valid = 1'b1;
+      bf_prb1_slot = 7'(s);
+      bf_prb1_family = fam;
+      bf_prb1_prefix = pfx;
+      bf_prb1_pos = pos;
+      bf_prb1_short_valid = sv;
+      bf_prb1_short_len = 5'(slen);
+      bf_prb1_short_nh = snh;
+    end
     sent++;
-    @(negedge clk);
-    bf_prb_valid = 1'b0;
+    if (!hold) begin
+      @(negedge clk);
+      bf_prb0_valid = 1'b0;
+      bf_prb1_valid = 1'b0;
+    end
   endtask
 
   // a slot the filter stage answers itself, never seen by the probe unit
@@ -639,7 +675,7 @@ module tb;
   endtask
 
   // random lookup: mostly under a loaded base, true lengths plus false positives
-  task automatic random_lookup();
+  task automatic random_lookup(bit hold = 0);
     bit fam = 1'($urandom_range(1));
     int maxl = fam ? 64 : 32;
     bit [63:0] pfx;
@@ -656,7 +692,7 @@ module tb;
       else if ($urandom_range(11) == 0) pos[t] = 1'b1;
     end
     if (pos == '0) pos[$urandom_range(maxl-17)] = 1'b1;
-    send_lookup(fam, pfx, pos);
+    send_lookup(fam, pfx, pos, 0, -1, hold);
   endtask
 
   task automatic drain();
@@ -971,7 +1007,12 @@ module tb;
     for (int i = 0; i < n; i++) begin
       while ($urandom_range(traffic_rate) != 0) @(negedge clk);
       if ($urandom_range(9) == 0) skip_slot();
-      else random_lookup();
+      else if (alloc_seq % 2 == 0 && alloc_seq - rel_seq < SLOTS - 1 && $urandom_range(3) == 0) begin
+        // two lookups in one cycle, one on each port
+        random_lookup(1);
+        random_lookup();
+        i++;
+      end else random_lookup();
     end
   endtask
 
@@ -1134,6 +1175,8 @@ module tb;
       fail($sformatf("an error record kind was never seen"));
     if (routes_dup == 0 || routes_in_b == 0 || eng_moves == 0)
       fail($sformatf("table or engine coverage missing"));
+    $display("cycles with a lookup on both ports: %0d", both_ports);
+    if (both_ports == 0) fail("no cycle had a lookup on both ports");
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS");
     $finish;
