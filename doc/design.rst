@@ -125,7 +125,7 @@ Each lane is a loop of stages around its bank request. A lookup enters the
 loop either straight from ``jl_bf`` (when the lane has nothing waiting for
 the pick) or through the age pick, probes its longest remaining positive length, and on a miss goes
 round again with the next length without passing the pick. Cycle numbers
-below count from the cycle in which ``bf_prb_valid`` is high.
+below count from the cycle in which the lane's ``bf_prb0_valid`` or ``bf_prb1_valid`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +393,7 @@ For an unloaded lookup whose first probe hits:
      - logic in the cycle
    * - 0
      - A
-     - ``bf_prb_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
+     - the lane's ``bf_prb*_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
        longest length, prefix masked; key register loaded
    * - 1
      - H
