@@ -72,7 +72,8 @@ puts the queries of all lookups into one stream over 32 lanes, longest
 length first within a lookup, so that a lookup with few lengths shares the
 slots of a cycle with the next one. A lookup identical to the one before it
 issues no query and takes that lookup's positive lengths. Each lane issues
-its head to the head's bank, up to two a bank per cycle. Each bank reads
+its head to the head's bank, up to two a bank per cycle, one from the even
+and one from the odd lanes. Each bank reads
 one word a cycle, the read answers every queued query for that word, and
 the bank hands the answers to reassembly one a cycle. A query is positive
 when all six of its bits are set or the word's parity is bad. Reassembly
@@ -627,7 +628,7 @@ one module each.
        check, entry allocation, credit returns at the mask
    * - lanes
      - ``jl_bf_lanes``
-     - 32 lane queues of ``BF_LANE_ROWS`` (14) queries, the oldest query,
+     - 32 lane queues of ``BF_LANE_ROWS`` (16) queries, the oldest query,
        query credit returns
    * - issue
      - ``jl_bf_issue``
@@ -672,8 +673,10 @@ Packing
 
 A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 ``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
-bits that belong to the family (the low 16 for IPv4), none when the entry is
-uncorrectable, and none for a follower (see "Identical lookups").
+bits that belong to the family (the low 16 for IPv4), or none when the
+entry is uncorrectable. A follower (see "Identical lookups") keeps its
+queried lengths in its record and for its probe-work credits, but issues no
+query, so its ``k`` in the stream is 0.
 ``jl_bf_rank`` gives every queried length its rank, counted in six groups
 of eight and summed over the groups above, and the total ``k``. The lane
 of each length is its rank plus ``w``, modulo 32, and ranks 32 to 47 are the
@@ -703,22 +706,31 @@ Credits
 The front end never stalls, so ``jl_bf`` must always have room for what
 arrives. ``jl_req`` keeps two pools besides the probe-work credits:
 
-* query credits, ``32 x BF_LANE_ROWS`` (448), for places in the lanes;
+* query credits, ``32 x BF_LANE_ROWS`` (512), for places in the lanes;
 * entry credits, 64, for reassembly entries.
 
 A lookup is accepted only when at least 48 query credits and 3 entry
 credits are free, whatever its family, so the check is a compare of two
-registers. It then reserves 16 and 1 (IPv4) or 48 and 3 (IPv6). In the
-cycle after the pack register is loaded, ``jl_bf`` returns the surplus
-(reserved queries less ``k``, reserved entries less the span) and, every
-cycle, the query credits freed by the lanes and the entry credits of the
-lookups released. Both returns are registered at ``jl_bf``
-(``bf_req_qcredit_ret``, 9 bits, and ``bf_req_ecredit_ret``, 4 bits).
+registers. It then reserves 16 and 1 (IPv4) or 48 and 3 (IPv6).
+
+The surplus (reserved queries less the lookup's issued queries, reserved
+entries less its span) is counted in the arrival cycle from the mask, and
+``jl_bf`` registers it, summed with the credits freed in the lanes and by
+release, into ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret``
+(4 bits). ``jl_req`` adds the returns into its pool registers in the next
+cycle and compares the pools with 48 and 3 directly, so a lookup accepted
+in cycle a holds its whole reservation for six cycles (a to a+5) and its
+surplus is free again for an acceptance in a+6. Every register stage on
+this loop costs about 18 query credits at one lookup a cycle.
 
 Query credits come back in stream order, when the oldest query of the
 stream has issued. ``jl_bf_lanes`` keeps the position of every lane's head,
 and the oldest query is the lowest of them (the write position when every
 lane is empty). A credit returns when that position moves past a query.
+The lanes compute the oldest position from their registered counts in the
+cycle after a pop, and the return goes straight into ``jl_bf``'s output
+register, so a lane place is free for an acceptance three cycles after its
+query issued.
 Because every query of the lanes then lies between the oldest one and the
 write position, no lane ever holds more than ``BF_LANE_ROWS`` queries,
 whatever the other lanes do. Returning a credit when a query issues would
@@ -737,22 +749,30 @@ positions, registered, and the credit return from its advance.
 Issue
 ~~~~~
 
-The issue stage orders the 32 lane heads from the lane of the oldest
-position upward, wrapping at 31. A head's rank is the number of heads ahead
-of it in that order that go to the same bank. A head issues when its rank
-is 0 and its bank has room for one query, or its rank is 1 and its bank has
-room for two, and its lane pops it. Port ``p`` of bank ``b`` is the head of
-bank ``b`` and rank ``p``, an AND-OR over 32 lanes, and the 64 ports are
-registered (staging, ``BF_WORD_AW + 36 + 9`` bits each). The oldest query of
-the stream always ranks first at its bank, so it issues as soon as its bank
-has room, and the oldest position, and with it the query credits, always
-moves on.
+Each bank has two ports, one for the even lanes and one for the odd lanes.
+The issue stage orders the lane heads from the lane of the oldest position
+upward, wrapping at 31, and port ``p`` of bank ``b`` takes the first head
+in that order among the lanes of parity ``p`` that go to bank ``b``. Both
+ports issue when the bank has room for two. With room for one, only the
+port whose head comes first in the order issues. A head that issues is
+popped by its lane. Each port is an AND-OR over 16 lanes, and the 64 ports
+are registered (staging, ``BF_WORD_AW + 36 + 10`` bits each). The oldest
+query of the stream comes first at its bank, so it issues as soon as its
+bank has room, and the oldest position, and with it the query credits,
+always moves on. The oldest position is registered, so after it moves the
+order starts from the old lane for one cycle, and the new oldest query
+comes first a cycle later.
+
+A bank's two ports serve fixed halves of the lanes, so a bank whose two
+heads are both in even lanes takes one of them a cycle. The cycle model
+below shows no loss of rate from this against two ports open to every
+lane (0.995 against 0.995), and it halves the select.
 
 The stage keeps a room count per bank (0 to ``BF_QDEPTH``), less the
 queries issued and plus the entry the bank freed, which reaches it one
 cycle late. Because the count also holds the staged queries and that late
-entry, a bank queue never holds more than ``BF_QDEPTH - 1`` queries, and
-the checker asserts it.
+entry, a bank queue is never offered more than it can hold, and the
+checker asserts that it never holds more than ``BF_QDEPTH``.
 
 Bank
 ~~~~
@@ -818,10 +838,14 @@ the positive lengths of the lookup released just before it, which is its
 leader, and goes to the other probe port or, with its leader, to
 ``jl_rob``; when the leader is released in the same cycle or is still in
 its positive-length stage, the follower takes the value that stage
-produces. A later pipeline stage returns ``popcount(mask) -
-popcount(positive)`` probe-work credits for each lookup sent to ``jl_prb``
-and ``popcount(mask)`` for one sent to ``jl_rob``, and the span of each
-released lookup as entry credits. The release ports carry different slots
+produces. The release register cycle returns ``popcount(mask) -
+popcount(positive slots)`` probe-work credits for each lookup sent to
+``jl_prb`` and ``popcount(mask)`` for one sent to ``jl_rob`` (a follower
+uses its leader's positives), and the span of each released lookup as entry
+credits. With two releases and an arrival a cycle can return up to 144
+probe-work credits, more than ``bf_req_pcredit_ret`` carries (127), and the
+excess goes out in later cycles from a carry register wide enough for the
+whole pool. The release ports carry different slots
 in a cycle, and ``jl_rob`` stores each result by slot, so a lookup sent to
 ``jl_rob`` may arrive a cycle before an older one sent to ``jl_prb``.
 
@@ -850,7 +874,8 @@ queried mask and marks the lookup a follower when the masks are equal and
 non-zero and ``same`` covers every queried length. A follower issues no
 query, has no pending slot, and when it reaches the head of reassembly it
 is released with the positive set of the lookup released just before it,
-which is its leader. Followers chain: in a stream of identical lookups only
+which is its leader. The quiet flag and the previous queried mask reset to
+zero, so the first lookup after a reset never follows. Followers chain: in a stream of identical lookups only
 the first issues queries. The query statistic counts a follower's lengths
 as queries, answered by its leader's reads. Followers borrow filter
 answers only, and every lookup of the stream still probes the hash table.
@@ -921,63 +946,64 @@ The route generator's public-shaped table gives a mean of 18.3 queried
 lengths per lookup, with 12% of lookups at none and 13% at 46
 (``dv/tests/cases/queried_lengths_public.txt``), so each bank gets 0.57
 queries a cycle at one lookup a cycle. A cycle model of this design
-(queues, ports, room lag, in-order release, both credit pools, front-end
-delay) was run before the RTL on that distribution, with these results
-(lookups per cycle, and the model's median cycles from acceptance to
-release, which leaves out the release register and positive-length stage).
+(queues, ports, room lag, release, both credit pools, the front end's four
+cycles and the register stages of the credit returns) was run before the
+RTL on that distribution, with these results (lookups per cycle, and the
+model's median cycles from acceptance to release, which leaves out the
+release register and positive-length stage). The first three rows return
+lane credits without delay, the others with the three cycles of the RTL.
 
 .. list-table::
    :header-rows: 1
 
-   * - release a cycle, queue, lane rows, entries x slots
+   * - release a cycle, queue, lane rows, entries x slots, ports
      - public-shaped
      - median
      - 32-length run
      - 48-length run
-   * - 1, 6, 10, 64 x 8
+   * - 1, 6, 10, 64 x 8, any lane
      - 0.962
      - 16
      - 0.68
      - 0.46
-   * - 1, 6, 16, 128 x 8
+   * - 1, 6, 16, 128 x 8, any lane
      - 0.998
      - 23
      - 0.70
      - 0.48
-   * - 2, 6, 16, 128 x 8
+   * - 2, 6, 16, 128 x 8, any lane
      - 0.999
      - 13
      - 0.70
      - 0.48
-   * - 2, 4, 16, 64 x 16
-     - 0.988
-     - 16
-     - 0.62
-     - 0.41
-   * - 2, 6, 14, 64 x 16
-     - 0.995
+   * - 2, 6, 14, 64 x 16, lane parity
+     - 0.990
      - 13
-     - 0.70
-     - 0.47
-   * - 2, 6, 16, 64 x 16
-     - 0.999
+     - 0.68
+     - 0.46
+   * - 2, 6, 16, 64 x 16, lane parity
+     - 0.996
      - 13
-     - 0.71
-     - 0.48
-   * - 2, 8, 12, 64 x 16
+     - 0.68
+     - 0.46
+   * - 2, 6, 18, 64 x 16, lane parity
      - 0.998
-     - 12
-     - 0.75
-     - 0.51
+     - 14
+     - 0.69
+     - 0.46
+   * - 2, 8, 14, 64 x 16, lane parity
+     - 0.996
+     - 13
+     - 0.72
+     - 0.48
 
 A release of one lookup a cycle needs large pools for the rate and then
 pays ten cycles of median latency for them. With two a cycle, sixteen
 slots an entry halve the record storage of the ring at no cost in rate.
-The lanes and bank queues hold every waiting query, at about 4 cells a
-stored bit in the lanes and 8 in the bank queues, so their sizes are a
-trade of rate against the cell cap. We take two ports a bank, six-entry
-queues, fourteen lane rows (0.995 in the model) and 64 entries of sixteen
-slots.
+The lanes and bank queues hold every waiting query, at about 3.5 cells a
+stored bit in the lanes and 8 in the bank queues, so their sizes trade
+rate against the cell cap. We take two ports a bank by lane parity,
+six-entry queues, sixteen lane rows and 64 entries of sixteen slots.
 
 Latency
 ~~~~~~~
@@ -1020,7 +1046,7 @@ Full queues
 
    * - queue
      - when full
-   * - lanes (32 x 14)
+   * - lanes (32 x 16)
      - never overflow: ``jl_req`` admits a lookup only with 48 free query
        credits
    * - reassembly (64 entries)
@@ -1076,12 +1102,11 @@ alone at full size with the parts kept as units.
      - ranks, 32 lanes x (48 + 16) sources x 53 bits, pack register of 64
        queries and the record
    * - lanes
-     - 100,000
-     - 32 x 14 x 63 bits, two writes and one read a lane, oldest position
+     - 105,000
+     - 32 x 16 x 63 bits, two writes and one read a lane, oldest position
    * - issue
-     - 45,000
-     - same-bank order of 32 heads, 64 ports x 32 sources x 58 bits,
-       staging
+     - 40,000
+     - order of 32 heads, 64 ports x 16 sources x 58 bits, staging
    * - banks (32)
      - 75,000
      - about 2,350 a bank: six-entry queue, age order, word compare, held
