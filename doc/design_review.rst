@@ -324,3 +324,76 @@ only the requirements and that design.
        over the measured mix of short and long matches, and per family for
        lookups matched above /16. The figure is reported as measured.
      - t_perf_lookup on both tables
+   * - S1
+     - The query credits of an IPv6 lookup stay reserved until its surplus is
+       counted. With the surplus taken from a register after the pack
+       register and another in ``jl_req``, the hold is 7 cycles, and a stream
+       of IPv6 lookups with 5 lengths is admitted at 6 in 7 cycles (0.857)
+       with 320 credits. On a 70/30 mix a model of the stated loop gave 0.978
+       to 0.988.
+     - high
+     - The surplus is counted in the arrival cycle and registered once in
+       ``jl_bf``, ``jl_req`` compares its pool registers directly (a hold
+       of six cycles), lane credits return three cycles after the pop, and
+       the lanes have sixteen rows (512 credits). The sizing table was rerun
+       with these delays on the public-shaped distribution.
+     - dv/unit/bf rates; t_perf_lookup on both tables
+   * - S2
+     - With the positive-length stage after release, a lookup to ``jl_prb``
+       and a younger one to ``jl_rob`` can return their probe-work credits in
+       the same later cycle together with an arrival's surplus, 143 in all,
+       past the 127 that ``bf_req_pcredit_ret`` carries, and credits are lost.
+     - high
+     - Both release returns are taken in the release register cycle, and the
+       excess over 127 waits in a carry register wide enough for the whole
+       pool. The checker asserts that the pool never exceeds its size.
+     - checker in every top-level test; dv/unit/bf credit balance
+   * - S3
+     - The design called a follower's queried lengths empty. The next lookup
+       of a stream then sees an empty previous mask and queries again, so
+       only every second lookup follows, and the probe-work return at
+       release (mask less positives) goes negative.
+     - high
+     - A follower keeps its queried lengths in its record and in the
+       previous-lookup register and uses them for its probe-work credits; it
+       only issues no query (``k`` of 0 in the stream).
+     - dv/unit/bf identical streams; checker credit pool assertion
+   * - S4
+     - Initialisation blocks filter reads for at least 4,096 cycles, and a
+       lookup in flight could then miss its 1,024-cycle bound or combine
+       the table before and after initialisation.
+     - medium
+     - None needed: the interface specification already holds intake and
+       waits for every accepted lookup before initialisation writes.
+     - t_reset, t_random_init
+   * - S5
+     - A release of one lookup a cycle turns every cycle in which the head
+       waits into backlog that only intake gaps drain. A model gave a
+       median of 24 to 25 cycles for the whole block, with no margin.
+     - medium
+     - Release of up to two lookups a cycle to the probe lanes' own ports
+       and ``jl_rob``; the model median from acceptance to release fell from
+       23 to 13 cycles.
+     - t_perf_lookup median on both tables
+   * - S6
+     - The issue and pack shares were smaller than the selects they list (64
+       ports x 32 sources x 57 bits needs about 62,000 cells).
+     - medium
+     - Bank ports serve fixed halves of the lanes (16 sources a port), and
+       the shares were set again. The measured counts are given beside them.
+     - make synth per-part cell counts
+   * - S7
+     - No reset value was stated for the follower state. A quiet flag that
+       leaves reset set, with an unreset previous prefix, can make the first
+       lookup after a reset a follower of a lost lookup.
+     - medium
+     - The quiet flag and the previous queried mask reset to zero, so the
+       first lookup after a reset never follows.
+     - dv/unit/bf reset in mid-run; t_reset_meet
+   * - S8
+     - The claim that a bank queue never holds more than ``BF_QDEPTH - 1``
+       fails when a forced engine write takes a read cycle of a saturated
+       bank.
+     - low
+     - The checker asserts at most ``BF_QDEPTH``.
+     - checker in every test
