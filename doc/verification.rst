@@ -65,8 +65,17 @@ Tests
 ``make test`` runs every unit testbench and every line of
 ``dv/tests/testlist.txt`` and ``dv/tests/testlist_perf.txt``. ``make perf``
 runs the full-size performance list ``dv/tests/testlist_perf_full.txt``,
-which takes hours in simulation and is not part of CI. A test named in
-``dv/tests/known_issues.txt`` still runs and reports, but does not fail CI.
+which takes hours in simulation and is not part of CI.
+
+A test line that fails against the current design is listed in
+``dv/tests/known_issues.txt`` by its name and seed, followed by the reason
+(``t_churn_long 6`` and then the reason, for the second line of
+``t_churn_long``). A unit testbench has no seed and takes ``-`` in its place
+(``unit/bf -``). A listed line still runs and is reported as ``KNOWN``, but
+does not fail CI, and the other lines of the same test are judged as usual.
+A listed line that passes is printed as a note, so that its entry can be
+removed. An entry that matches no unit testbench and no line of the test
+lists is an error and fails the run.
 
 .. list-table::
    :header-rows: 1

@@ -13,9 +13,11 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 TEST_LISTS = ["dv/tests/testlist.txt", "dv/tests/testlist_perf.txt"]
+ALL_LISTS = "dv/tests/testlist*.txt"
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
 TOP_LISTS = ["rtl/jl.f", "rtl/jl_sva.f", "dv/tb/tb.f"]
 UNIT_PASS = "PASS"
+UNIT_SEED = "-"
 TOP_PASS = "TEST PASSED"
 
 
@@ -33,8 +35,9 @@ def stop(signum, _frame):
 
 
 class Test:
-    def __init__(self, name, command, log, pass_text, build):
+    def __init__(self, name, key, command, log, pass_text, build):
         self.name = name
+        self.key = key
         self.command = command
         self.log = log
         self.pass_text = pass_text
@@ -64,7 +67,8 @@ def collect(args, errors):
             continue
         command = args.unit_cmd.format(files=files)
         log = os.path.join(args.out, f"unit_{unit}.log")
-        tests.append(Test(f"unit/{unit}", command, log, UNIT_PASS, files))
+        name = f"unit/{unit}"
+        tests.append(Test(name, (name, UNIT_SEED), command, log, UNIT_PASS, files))
 
     # top-level tests
     for path in TOP_LISTS:
@@ -88,22 +92,44 @@ def collect(args, errors):
             )
             log = os.path.join(args.out, f"{name}.{seed}.log")
             build = " ".join(sorted(p for p in plusargs if p.startswith(("+define+", "-"))))
-            tests.append(Test(f"{name} seed={seed}", command, log, TOP_PASS, f"top {build}"))
+            test = Test(f"{name} seed={seed}", (name, seed), command, log, TOP_PASS, f"top {build}")
+            tests.append(test)
             count += 1
         if count == 0:
             errors.append(f"{path}: no tests")
     return tests
 
 
-def read_known_issues(errors):
+def all_lines(lists):
+    """(name, seed) of every unit testbench and every line of every test list."""
+    lines = set()
+    for folder in glob.glob("dv/unit/*/"):
+        lines.add((f"unit/{os.path.basename(os.path.normpath(folder))}", UNIT_SEED))
+    for path in set(glob.glob(ALL_LISTS)) | set(lists):
+        if os.path.isfile(path):
+            for _, fields in read_lines(path):
+                lines.add(tuple(fields[:2]))
+    return lines
+
+
+def read_known_issues(lists, errors):
+    """Map (name, seed) to the reason, for every entry that names a test line."""
     known = {}
     if not os.path.isfile(KNOWN_ISSUES):
         return known
+    lines = all_lines(lists)
     for number, fields in read_lines(KNOWN_ISSUES):
-        if len(fields) < 2:
-            errors.append(f"{KNOWN_ISSUES}:{number}: a known issue needs a name and a reason")
+        where = f"{KNOWN_ISSUES}:{number}"
+        if len(fields) < 3:
+            errors.append(f"{where}: expected 'name seed reason...'")
             continue
-        known[fields[0]] = " ".join(fields[1:])
+        key = (fields[0], fields[1])
+        if key not in lines:
+            errors.append(f"{where}: no test line {fields[0]} with seed {fields[1]}")
+        elif key in known:
+            errors.append(f"{where}: {fields[0]} with seed {fields[1]} is listed twice")
+        else:
+            known[key] = " ".join(fields[2:])
     return known
 
 
@@ -154,7 +180,7 @@ def main():
 
     errors = []
     tests = collect(args, errors)
-    known = read_known_issues(errors)
+    known = read_known_issues(args.lists, errors)
     for problem in errors:
         print(f"ERROR {problem}")
 
@@ -164,13 +190,12 @@ def main():
     output = []
 
     def finish(test):
-        key = test.name.split()[0]
         status = test.result
-        if key in known and status != "PASS":
+        if test.key in known and status != "PASS":
             status = "KNOWN"
         line = f"{status:<14} {test.name:<40} {test.seconds:7.1f}s  {test.log}"
         if status == "KNOWN":
-            line += f"  ({known[key]})"
+            line += f"  ({known[test.key]})"
         with lock:
             print(line, flush=True)
             output.append((test, status))
@@ -210,7 +235,7 @@ def main():
     passed = sum(1 for _, status in output if status == "PASS")
     known_failed = sum(1 for _, status in output if status == "KNOWN")
     failed = len(output) - passed - known_failed
-    now_passing = [t.name for t, s in output if s == "PASS" and t.name.split()[0] in known]
+    now_passing = [t.name for t, s in output if s == "PASS" and t.key in known]
     for name in now_passing:
         print(f"note: {name} passes but is listed as a known issue")
     if known_failed:

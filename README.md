@@ -194,8 +194,7 @@ control outputs known for 200 cycles after reset.
   reset already low, so no falling edge reaches the registers and the
   simulator clears them only at the first clock edge, where `m_rsp_tvalid`
   is still high. Silicon clears them as soon as the reset is low, and
-  `make gate-reset` passes from an unknown start. The entry also masks the
-  passing line of the same test with seed 13.
+  `make gate-reset` passes from an unknown start.
 - Formal proofs: the relocation property "every moved entry stays in one of
   its two buckets at every write" is proved by k-induction (depth 8) with
   helper invariants, at 16 buckets and a reduced seed. Its cover of a
