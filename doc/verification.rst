@@ -275,6 +275,15 @@ lists is an error and fails the run.
        t_invariants hold at the end, so a failed insert must leave its
        counters as they were
 
+A line marked ``random-start`` starts every register and RAM of ``jl_top``
+from random two-state values drawn from the line's seed. Where the reset
+synchronizer's output starts low, the simulator sees no falling edge on it
+and would clear each register only at its first clock edge, while silicon
+clears it as soon as the reset is low. For such lines the runner defines
+``JL_TB_RANDOM_START``, and the testbench then holds the synchronized reset
+high until ``rst_n`` has fallen and releases it, so that its falling edge
+clears every register before the first clock edge, whatever the start.
+
 Run time
 --------
 

@@ -18,6 +18,7 @@ KNOWN_ISSUES = "dv/tests/known_issues.txt"
 TOP_LISTS = ["rtl/jl.f", "rtl/jl_sva.f", "dv/tb/tb.f"]
 UNIT_PASS = "PASS"
 UNIT_SEED = "-"
+RANDOM_START_DEFINE = "+define+JL_TB_RANDOM_START"
 TOP_PASS = "TEST PASSED"
 
 
@@ -86,6 +87,7 @@ def collect(args, errors):
             name, seed, plusargs = fields[0], fields[1], fields[2:]
             if "random-start" in plusargs:
                 plusargs = [p for p in plusargs if p != "random-start"]
+                plusargs.append(RANDOM_START_DEFINE)
                 plusargs += shlex.split(args.random_start.format(seed=seed))
             command = args.top_cmd.format(
                 test=name, seed=seed, plusargs=" ".join(shlex.quote(p) for p in plusargs)

@@ -845,4 +845,17 @@ module tb;
     finish_test(name);
   end
 
+`ifdef JL_TB_RANDOM_START
+  // We hold the synchronized reset high until rst_n has fallen, so that its
+  // falling edge clears every register from any random start. An output that
+  // started low would give no edge, and the simulator would clear the
+  // registers only at their first clock edge. The block stands last, so that
+  // the processes above keep the random seeds they had without it.
+  initial begin
+    force u_dut.rst_sync_n = 1'b1;
+    @(negedge rst_n);
+    #0.05 release u_dut.rst_sync_n;
+  end
+`endif
+
 endmodule

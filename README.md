@@ -189,12 +189,6 @@ control outputs known for 200 cycles after reset.
   the tests where commands, errors, register writes, resets and
   back-pressure meet) are not among them, because adding them to the
   coverage build makes its C++ too large to compile in the time budget.
-- `t_random_init` with seed 1005 fails and is listed in
-  `dv/tests/known_issues.txt`. The random start leaves the synchronized
-  reset already low, so no falling edge reaches the registers and the
-  simulator clears them only at the first clock edge, where `m_rsp_tvalid`
-  is still high. Silicon clears them as soon as the reset is low, and
-  `make gate-reset` passes from an unknown start.
 - Formal proofs: the relocation property "every moved entry stays in one of
   its two buckets at every write" is proved by k-induction (depth 8) with
   helper invariants, at 16 buckets and a reduced seed. Its cover of a
