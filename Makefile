@@ -32,7 +32,7 @@ PNR_CORES ?= 4
 
 include tools/tools.mk
 
-.PHONY: FORCE check lint elab test perf flow-home synth pnr pnr-unit pnr-report gate gate-test gate-reset mutants mutants-draw coverage formal tool-versions clean
+.PHONY: FORCE check lint elab test perf queried-lengths flow-home synth pnr pnr-unit pnr-report gate gate-test gate-reset mutants mutants-draw coverage formal tool-versions clean
 
 check: lint elab test
 
@@ -58,6 +58,21 @@ test:
 	mkdir -p $(BUILD)/test
 	$(PYTHON) scripts/run_tests.py --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --unit-cmd '$(SIM_UNIT_CMD)' --top-cmd '$(SIM_TOP_CMD)' --random-start '$(SIM_RANDOM_START)'
+
+# queried lengths per lookup of a full-size table, from the table builder
+# alone; lookups are drawn as the lookup source draws them but never sent
+ROUTE_TABLE ?= public
+QUERIED_SEED ?= 1
+QUERIED_DIR = $(BUILD)/queried
+QUERIED_PLUSARGS = +TABLE=$(ROUTE_TABLE) +TABLE_ONLY +QUERIED_FILE=$(QUERIED_DIR)/$(ROUTE_TABLE).txt
+QUERIED_CMD = $(subst {test},t_perf_lookup,$(subst {seed},$(QUERIED_SEED),$(subst {plusargs},$(QUERIED_PLUSARGS),$(SIM_TOP_CMD))))
+
+queried-lengths:
+	mkdir -p $(QUERIED_DIR)
+	$(QUERIED_CMD) > $(QUERIED_DIR)/$(ROUTE_TABLE).log 2>&1 || { tail -20 $(QUERIED_DIR)/$(ROUTE_TABLE).log; exit 1; }
+	grep '^table' $(QUERIED_DIR)/$(ROUTE_TABLE).log
+	{ echo '# make queried-lengths ROUTE_TABLE=$(ROUTE_TABLE) QUERIED_SEED=$(QUERIED_SEED)'; \
+	  cat $(QUERIED_DIR)/$(ROUTE_TABLE).txt; } > dv/tests/cases/queried_lengths_$(ROUTE_TABLE).txt
 
 # synthesis settings, read by the synthesis script
 export SYNTH_TOP = $(TOP)

@@ -1,30 +1,40 @@
-// lookup rate, probes and latency at full load, the table from dv/tests/cases/route_lengths.txt
+// lookup rate, probes and latency at full load, on the table of
+// dv/tests/cases/route_lengths.txt or the one named by +TABLE
 
 // what the lookups accepted in a window meet in the built table
 bit candidates_on = 0;
-longint candidate_lookups, candidate_matched, candidate_longer, candidate_queries;
-longint candidate_negative, candidate_false_positive, candidate_probes;
-longint candidate_long_matched, candidate_long_probes;
+longint candidate_queries, candidate_negative, candidate_false_positive, candidate_probes;
+
+// by family, for lookups matched above /16, at /16 or less, and unmatched
+longint long_matched[2], long_probes[2], long_longer[2];
+longint short_matched[2], short_probes[2], short_queried[2];
+longint none_lookups[2], none_probes[2], none_queried[2];
 
 function automatic void candidates_clear();
-  candidate_lookups = 0;
-  candidate_matched = 0;
-  candidate_longer = 0;
   candidate_queries = 0;
   candidate_negative = 0;
   candidate_false_positive = 0;
   candidate_probes = 0;
-  candidate_long_matched = 0;
-  candidate_long_probes = 0;
+  long_matched = '{0, 0};
+  long_probes = '{0, 0};
+  long_longer = '{0, 0};
+  short_matched = '{0, 0};
+  short_probes = '{0, 0};
+  short_queried = '{0, 0};
+  none_lookups = '{0, 0};
+  none_probes = '{0, 0};
+  none_queried = '{0, 0};
+  queried_clear();
 endfunction
 
 // Probes are the positive lengths from the longest down to the first one
 // with a route. A lookup matched in the index counts as matching.
 function automatic void candidates_account(bit family, bit [63:0] key);
   bit [47:0] mask = u_backdoor.mask_of(family, key[63:48]);
+  int queried = $countones(mask);
   int match = -1;
   int probes = 0;
-  candidate_lookups++;
+  queried_hist[family][queried]++;
   for (int length = family ? 64 : 32; length > 16; length--) begin
     bit placed, positive;
     if (!mask[length-17]) continue;
@@ -42,13 +52,18 @@ function automatic void candidates_account(bit family, bit [63:0] key);
     match = int'(u_backdoor.short_length[family][key[63:48]]);
   candidate_probes += probes;
   if (match > 16) begin
-    candidate_long_matched++;
-    candidate_long_probes += probes;
-  end
-  if (match >= 0) begin
-    candidate_matched++;
+    long_matched[family]++;
+    long_probes[family] += probes;
     for (int length = match + 1; length <= (family ? 64 : 32); length++)
-      if (length > 16 && mask[length-17]) candidate_longer++;
+      if (mask[length-17]) long_longer[family]++;
+  end else if (match >= 0) begin
+    short_matched[family]++;
+    short_probes[family] += probes;
+    short_queried[family] += queried;
+  end else begin
+    none_lookups[family]++;
+    none_probes[family] += probes;
+    none_queried[family] += queried;
   end
 endfunction
 
@@ -83,18 +98,76 @@ task automatic run_lookups(input int count, input int hit_percent, output real r
   stop_lookups();
 endtask
 
+function automatic real per_lookup(longint counts[2], longint lookups);
+  return lookups ? real'(counts[0] + counts[1]) / real'(lookups) : 0.0;
+endfunction
+
+// Equation (3) for lookups of one family (0 or 1) or of both (-1): every
+// lookup matched above /16 probes once for its match and once for each
+// false positive above it, and every other lookup once for each false
+// positive among its queried lengths. Returns probes per matching lookup.
+function automatic real probes_predicted(int family, real f, bit long_only);
+  longint matched = 0, certain = 0, candidates = 0;
+  for (int i = 0; i < 2; i++) begin
+    if (family >= 0 && family != i) continue;
+    matched += long_matched[i];
+    certain += long_matched[i];
+    candidates += long_longer[i];
+    if (!long_only) begin
+      matched += short_matched[i];
+      candidates += short_queried[i] + none_queried[i];
+    end
+  end
+  return matched ? (real'(certain) + f * real'(candidates)) / real'(matched) : 0.0;
+endfunction
+
+function automatic void report_long_matches(int family, real f_equation, real f_measured);
+  longint matched = 0, probes = 0, longer = 0;
+  for (int i = 0; i < 2; i++)
+    if (family < 0 || family == i) begin
+      matched += long_matched[i];
+      probes += long_probes[i];
+      longer += long_longer[i];
+    end
+  $display("perf: %s lookups matched above /16 %0d, %0.4f probes each, equation (3) %0.4f with f of equation (6), %0.4f with the measured f, %0.3f candidate lengths above the match",
+           family < 0 ? "all" : family_name(family[0]), matched, matched ? real'(probes) / real'(matched) : 0.0,
+           probes_predicted(family, f_equation, 1), probes_predicted(family, f_measured, 1),
+           matched ? real'(longer) / real'(matched) : 0.0);
+endfunction
+
+// Builds the shadow table alone and draws lookups as the lookup source does,
+// without sending them, for the queried lengths of a full-size table.
+task automatic table_only(input int offered, input int count, input int hit_percent);
+  string file_name;
+  bit family;
+  use_length_histogram();
+  build_table(offered, 0);
+  src_hit_percent = hit_percent;
+  queried_clear();
+  repeat (count) begin
+    family = 1'($urandom);
+    queried_hist[family][queried_lengths(family, random_key(family))]++;
+  end
+  queried_report("table");
+  if ($value$plusargs("QUERIED_FILE=%s", file_name)) queried_write(file_name);
+  if (tb_errors > 0) $fatal(1, "table only: %0d errors", tb_errors);
+  $display("table only: %0d lookups drawn, none sent", count);
+  $finish;
+endtask
+
 task automatic t_perf_lookup();
   int offered = table_entries();
   int count = 200_000;
   int hit_percent = 85;
-  real rate, probes_per_match, f_equation, f_measured, longer_mean;
-  longint cycles;
+  real rate, probes_per_match, f_equation, f_measured;
+  longint cycles, matched, short_matches, unmatched;
   bit [31:0] accepted, probes, matched_short, matched_long, queries, positives, no_probe;
   int median, tail;
 
   void'($value$plusargs("ROUTES=%d", offered));
   void'($value$plusargs("LOOKUPS=%d", count));
   void'($value$plusargs("HIT=%d", hit_percent));
+  if ($test$plusargs("TABLE_ONLY")) table_only(offered, count, hit_percent);
   perf_setup(offered);
 
   stat_clear();
@@ -116,25 +189,30 @@ task automatic t_perf_lookup();
   // rate measured on lengths that hold no route for the address.
   f_equation = 0.5 ** (16.0 * $ln(2.0));
   f_measured = candidate_negative ? real'(candidate_false_positive) / real'(candidate_negative) : 0.0;
-  longer_mean = candidate_matched ? real'(candidate_longer) / real'(candidate_matched) : 0.0;
   probes_per_match = (matched_short + matched_long) ? real'(probes) / real'(matched_short + matched_long) : 0.0;
   median = percentile_of(sb.latency_hist, 0.5);
   tail = percentile_of(sb.latency_hist, 0.999);
+  short_matches = short_matched[0] + short_matched[1];
+  matched = long_matched[0] + long_matched[1] + short_matches;
+  unmatched = none_lookups[0] + none_lookups[1];
 
   $display("perf: table load %0.4f (%0d routes), %0d lookups in %0d cycles, %0d%% under installed routes",
            u_backdoor.table_load(), model.size(), lookups_accepted, cycles, hit_percent);
   $display("perf: accepted %0d, matched %0d (%0d by /16 or less), filter queries %0d, positive %0d, probes %0d, no probe %0d",
            accepted, matched_short + matched_long, matched_short, queries, positives, probes, no_probe);
   $display("perf: testbench count of the same lookups: queries %0d, probes %0d, matched %0d",
-           candidate_queries, candidate_probes, candidate_matched);
-  $display("perf: lookups matched above /16 %0d, %0.4f probes each", candidate_long_matched,
-           candidate_long_matched ? real'(candidate_long_probes) / real'(candidate_long_matched) : 0.0);
-  $display("perf: mean candidate lengths above the match %0.3f, filter queries per lookup %0.3f",
-           longer_mean, real'(candidate_queries) / real'(candidate_lookups));
+           candidate_queries, candidate_probes, matched);
+  $display("perf: matched at /16 or less %0d, %0.3f queried lengths and %0.4f probes each; unmatched %0d, %0.3f and %0.4f",
+           short_matches, per_lookup(short_queried, short_matches), per_lookup(short_probes, short_matches),
+           unmatched, per_lookup(none_queried, unmatched), per_lookup(none_probes, unmatched));
+  queried_report("perf");
   $display("perf: false-positive rate, equation (6) %0.6f, measured %0.6f (%0d of %0d)", f_equation,
            f_measured, candidate_false_positive, candidate_negative);
-  $display("perf: probes per matching lookup predicted by equation (3), %0.4f with f of equation (6), %0.4f with the measured f",
-           1.0 + longer_mean * f_equation, 1.0 + longer_mean * f_measured);
+  report_long_matches(-1, f_equation, f_measured);
+  report_long_matches(0, f_equation, f_measured);
+  report_long_matches(1, f_equation, f_measured);
+  $display("perf: probes per matching lookup %0.4f, equation (3) over the same lookups %0.4f with f of equation (6), %0.4f with the measured f",
+           probes_per_match, probes_predicted(-1, f_equation, 0), probes_predicted(-1, f_measured, 0));
   $display("perf: latency min %0d, median %0d, 99th percentile %0d, 99.9th percentile %0d, max %0d cycles",
            percentile_of(sb.latency_hist, 0.0), median, percentile_of(sb.latency_hist, 0.99), tail,
            percentile_of(sb.latency_hist, 1.0));
