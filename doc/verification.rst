@@ -132,7 +132,8 @@ which takes hours in simulation and is not part of CI. A test named in
    * - t_fmt_check
      - the testbench's H3 and SECDED agree with the block
    * - t_perf_lookup
-     - lookup rate, probes per matching lookup and latency at full load
+     - lookup rate, probes per matching lookup and latency at full load,
+       with the equation (3) prediction of the probe figure
    * - t_perf_update
      - lookup rate at full load against 0.93 while the command queue is
        never empty: long inserts, short inserts, deletes and modifies whose
@@ -290,6 +291,110 @@ The performance targets use the route length histogram in
 table is 524,288 generated routes offered to the hash table through the
 testbench's table builder, with every placeable route kept and the load
 printed. Lookups go 85% to addresses under installed routes.
+
+A second table, ``dv/tests/cases/route_lengths_public.txt``, is shaped like
+a public routing table and is selected with ``+TABLE=public``
+(``t_perf_lookup`` 111 and ``t_perf_update`` 112 at reduced size, 207 and
+208 at full size). IPv4 runs from /8 to /32 with 60% /24, and /25 to /32 are
+present as internal routes. IPv6 holds every length from /19 to /64, with
+45% /48 and 12.5% /32 ahead of /44, /40, /36, /29, /56 and /64, and at least
+0.2% at each other length up to /47. The family share, the load and the
+lookups are those of the first table.
+
+The ``spread`` lines of that file place the routes of a family under a fixed
+set of /16s in random order, and the /16 of rank r takes a share in
+proportion to 1/r^S. We use 32,768 IPv4 /16s with S = 0.8 and 1,024 IPv6
+/16s with S = 1. A route longer than /16 then nests only under routes of /16
+or longer, so it stays under a ranked /16. An IPv4 /16 holds only 256 /24s,
+so the busiest IPv4 /16s fill up at 450 to 650 routes, well short of their
+1/r^0.8 share. A draw that repeats an existing route is retried with its
+family and length kept, so that the 70/30 split and the /24 share hold. At
+full size about 27,800 IPv4 /16s and all 1,024 IPv6 /16s receive routes, and
+the busiest IPv6 /16 takes 11% to 15% of the IPv6 routes, depending on the
+seed. Without ``spread`` lines the generator draws prefixes over the whole
+address space, as for the first table.
+
+The table builder prints, for each family, the ten /16s with the most
+routes of /16 or longer and the number of lengths above /16 under each.
+The queried lengths of a lookup are the lengths above /16 present under its
+/16, which are its filter queries. ``t_perf_lookup`` prints their histogram
+and mean, per family and for both, and predicts its probe figure from
+equations (3) and (6) over the same lookups:
+
+.. code-block:: text
+
+   predicted = (N_long + f * (C_long + Q_short + Q_none)) / (N_long + N_short)
+
+``N_long`` and ``N_short`` count the lookups matched above /16 and at /16
+or less. ``C_long`` sums the candidate lengths above the match of the first
+group, and ``Q_short`` and ``Q_none`` sum the queried lengths of the second
+group and of unmatched lookups, because the block counts the false-positive
+probes of every lookup against the matching ones. ``f`` is printed from
+equation (6) at 16 bits per route (0.000459) and as measured on the lengths
+that hold no route for the address. The test also prints the measured and
+predicted probes of lookups matched above /16, per family and for both. The
+targets are checked on the measured figures.
+
+``make queried-lengths`` (``ROUTE_TABLE``, default ``public``) builds the
+full-size table in the builder's shadow only (``+TABLE_ONLY``), draws
+200,000 lookups as the lookup source does without sending them, and writes
+the probability of each number of queried lengths, both families mixed, to
+``dv/tests/cases/queried_lengths_<table>.txt``. No lookup reaches the block,
+so the run takes seconds.
+
+The lines measure the following. The reduced-size lines run 20,000
+lookups on 8,192 routes offered, and the full-size lines of the second table
+(207 and 208) 200,000 lookups on 524,288.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - route_lengths.txt, reduced
+     - route_lengths_public.txt, reduced
+     - route_lengths_public.txt, full size
+   * - lookups per cycle
+     - 0.99 or more
+     - 0.9976
+     - 0.3844
+     - 0.1185
+   * - hash probes per matching lookup
+     - 1.02 or less
+     - 0.9809
+     - 0.9925
+     - 0.9436
+   * - equation (3) prediction, f of equation (6) and measured f
+     -
+     - 0.9771, 0.9813
+     - 0.9835, 0.9907
+     - 0.9214, 0.9418
+   * - probes per lookup matched above /16, IPv4 and IPv6
+     -
+     - 1.0017, 1.0069
+     - 1.0047, 1.0162
+     - 1.0072, 1.0473
+   * - median and 99.9th percentile latency (cycles)
+     - 24 and 64 or less
+     - 21, 24
+     - 43, 91
+     - 108, 223
+   * - queried lengths per lookup, IPv4, IPv6 and both
+     -
+     - 3.28, 5.16, 4.23
+     - 4.59, 14.43, 9.50
+     - 6.55, 29.58, 18.03
+   * - lookups per cycle with updates
+     - 0.93 or more
+     - 0.9997
+     - 0.4033
+     - 0.1382
+
+In the full-size table 13% of all lookups meet 46 lengths above /16. The
+filter stage packs sixteen lengths into one pass, so a /16 with more lengths
+takes further passes and the second table misses the rate and latency
+targets at both sizes. Its four lines are listed in
+``dv/tests/known_issues.txt``.
 
 Coverage
 --------

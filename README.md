@@ -85,7 +85,9 @@ was also running layouts. The other targets are `make perf` (the
 performance targets at full size, about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
 every unit at reduced table sizes, then `make pnr-report`; one unit with
 `make pnr-unit UNIT=jl_rob`), `make gate-test` and `make gate-reset`
-(gate-level checks of the synthesized block). The tools and the step each
+(gate-level checks of the synthesized block) and `make queried-lengths`
+(the queried lengths per lookup of the full-size public-shaped table,
+written to `dv/tests/cases/queried_lengths_public.txt`). The tools and the step each
 one runs are described in tools/README.rst.
 
 Coverage (`make coverage`) builds the testbench in Verilator with line,
@@ -117,8 +119,8 @@ the response channel is always ready.
 | lookups per cycle, command queue never empty | 0.93 or more | 0.9922 (engine busy in every cycle, no held cycle needed, see the known issues) | perf (t_perf_update) |
 | lookups per cycle while a /0 walk runs (65,536 rewrites, 1.23 million cycles), all lookups on one index RAM | 0.93 or more | 0.9474 | perf (t_walk_rate) |
 | hash probes per matching lookup | 1.02 or less | 0.9264 (1.0052 for lookups matched above /16) | perf (t_perf_lookup) |
-| equation (3) prediction | | 1.0008 with f = 0.000459 from equation (6), 1.0053 with the measured f = 0.00322 | perf (t_perf_lookup) |
-| mean candidate lengths above the match | | 1.641 | perf (t_perf_lookup) |
+| equation (3) prediction, 1 + mean candidate lengths x f | | 1.0008 with f = 0.000459 from equation (6), 1.0053 with the measured f = 0.00322 | perf (t_perf_lookup) |
+| mean candidate lengths above the match, over every matching lookup | | 1.641 | perf (t_perf_lookup) |
 | median latency | 24 cycles or less | 21 cycles | perf (t_perf_lookup) |
 | 99.9th percentile latency | 64 cycles or less | 25 cycles | perf (t_perf_lookup) |
 | unloaded latency, one probe | 14 cycles (design) | 14, and 17 and 20 with two and three probes; 10 without a probe | test (t_latency) |
@@ -126,6 +128,11 @@ the response channel is always ready.
 | worst lookup positive at every length, 128 at once | 1,024 cycles or less | 695 (IPv6), 482 (IPv4) | perf (t_eq4_bound) |
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries | perf (t_insert_fail) |
+
+The two prediction rows come from the form of the printout at that run.
+`t_perf_lookup` now predicts the probe figure over the same lookups as the
+measured one, short matches and unmatched lookups included, and per family
+for lookups matched above /16 (doc/verification.rst).
 
 Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 502,886
 cells (92,486 registers), area 3.61 mm2 including the RAM macros, of which
@@ -217,6 +224,15 @@ control outputs known for 200 cycles after reset.
 - A /16 with more than 16 lengths present takes further filter passes: in
   the filter unit testbench random masks run at 0.73 lookups per cycle and
   lookups positive at all 48 lengths at 0.035.
+- On the public-shaped table (`+TABLE=public`), where a lookup meets 18.0
+  lengths above /16 on average at full size and 29.6 for IPv6, the further
+  filter passes miss the targets. At full size `t_perf_lookup` measures
+  0.1185 lookups per cycle, 0.9436 probes per matching lookup and a median
+  and 99.9th percentile latency of 108 and 223 cycles, and `t_perf_update`
+  0.1382 lookups per cycle (0.3844, 0.9925, 43, 91 and 0.4033 at reduced
+  size). The four lines of that table are listed in
+  `dv/tests/known_issues.txt`, and `doc/verification.rst` compares both
+  tables.
 - A lookup identical to the one before it borrows only its filter answers.
   A stream of identical lookups that needs two probes whose bank pairs
   overlap runs at 0.5 lookups per cycle or less. It needs a filter false
