@@ -422,24 +422,35 @@ module jl_upd_reloc #(
     end
   end
 
-  // One table read port, an index past the table reads zero. The index is
-  // registered by every transition into REL_LOAD (head), REL_STEP_LOAD (step
-  // node) and REL_STEP (parent), so no state decode sits ahead of the read.
-  // The read is an indexed select rather than a compare per node, which
-  // gives a shallower tree from the index register back to itself.
-  wire reloc_read_in_table = (reloc_read_node_q < NODE_FULL);
+  // One table read port. The index is registered by every transition into
+  // REL_LOAD (head), REL_STEP_LOAD (step node) and REL_STEP (parent), so no
+  // state decode sits ahead of the read. The read is an indexed select rather
+  // than a compare per node, which gives a shallower tree from the index
+  // register back to itself. The select covers every index value, and the
+  // entries past the table are tied to zero, so no read leaves the arrays.
+  localparam NODE_SPAN = 1 << NODE_W;
+  localparam ENTRY_W = LOC_W + NODE_W + JL_HT_WAY_W + DEPTH_W;
+
+  wire [ENTRY_W-1:0] reloc_node_entry[0:NODE_SPAN-1];
+
+  genvar node_g;
+  generate
+    for (node_g = 0; node_g < NODE_SPAN; node_g = node_g + 1) begin : g_node_entry
+      if (node_g < NODE_MAX) begin : g_table
+        assign reloc_node_entry[node_g] = {
+          reloc_node_loc_q[node_g],
+          reloc_node_parent_q[node_g],
+          reloc_node_way_q[node_g],
+          reloc_node_depth_q[node_g]
+        };
+      end else begin : g_past
+        assign reloc_node_entry[node_g] = {ENTRY_W{1'b0}};
+      end
+    end
+  endgenerate
 
   always @(*) begin
-    reloc_read_loc    = {LOC_W{1'b0}};
-    reloc_read_parent = {NODE_W{1'b0}};
-    reloc_read_way    = {JL_HT_WAY_W{1'b0}};
-    reloc_read_depth  = {DEPTH_W{1'b0}};
-    if (reloc_read_in_table) begin
-      reloc_read_loc    = reloc_node_loc_q[reloc_read_node_q];
-      reloc_read_parent = reloc_node_parent_q[reloc_read_node_q];
-      reloc_read_way    = reloc_node_way_q[reloc_read_node_q];
-      reloc_read_depth  = reloc_node_depth_q[reloc_read_node_q];
-    end
+    {reloc_read_loc, reloc_read_parent, reloc_read_way, reloc_read_depth} = reloc_node_entry[reloc_read_node_q];
   end
 
   // node and bucket registers
