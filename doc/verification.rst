@@ -564,8 +564,15 @@ reassembly, which is a bounded check of 12 cycles from reset that is not
 shown to reach every state. The relocation engine's property that every
 moved entry stays in one of its two buckets at every write is proved by
 k-induction with helper invariants. A task that does not finish is a
-failure, and the one slow cover task (an execution of the relocation
-engine from reset) is left out of the full run by name with its reason.
+failure, and every task runs in the full run.
+
+The relocation proof's cover of a complete execution is bounded. A one-move
+relocation cannot end before step 72 from reset, because the search has
+to expand both roots first, so the ``cover_exec`` task looks only at steps
+72 to 79 (depth 80, skip 72). With the bucket port answering at once and
+only the watched entry's ways valid, it reaches a move of the watched
+entry and the end of the execution in step 72, in 178 s. The method is
+described in ``formal/README.rst``.
 
 Mutants
 -------

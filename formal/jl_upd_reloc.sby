@@ -12,6 +12,7 @@ cover: mode cover
 cover: depth 40
 cover_exec: mode cover
 cover_exec: depth 80
+cover_exec: skip 72
 
 [engines]
 handshake: abc pdr

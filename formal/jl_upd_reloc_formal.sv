@@ -189,6 +189,22 @@ module jl_upd_reloc_formal #(
     end
   end
 
+  // In the cover_exec task the port answers in the first cycle it may, and
+  // the ways that do not hold the watched entry read empty. The witness is
+  // then the shortest execution (the watched entry moves from a root to its
+  // other bucket), and the solver has little data left to choose.
+`ifdef EXEC_COVER
+  always @(*) begin
+    if (rst_n && started_q) assume (prb_done == (prb_req && !prb_done_q));
+    if (rst_n && prb_done && !prb_write) begin
+      for (int w = 0; w < JL_HT_WAYS; w++) begin
+        if (!holds_q[{port_loc, 2'(w)}])
+          assume (!prb_rerr[w] && !prb_rdata[w*JL_HT_DATA_W+JL_HE_VALID_BIT]);
+      end
+    end
+  end
+`endif
+
   wire at_home = (holds_q[{home_a, 2'd0}+:JL_HT_WAYS] != '0) || (holds_q[{home_b, 2'd0}+:JL_HT_WAYS] != '0);
 
   // at home when the search started

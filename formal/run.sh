@@ -13,9 +13,7 @@ cd "$here"
 
 # Tasks left out of the full run, each with the reason printed in its
 # place. Naming the proof on the command line runs them.
-declare -A left_out=(
-  [jl_upd_reloc_cover_exec]="slow: reaching a relocation write from reset takes longer than the limit (README.rst)"
-)
+declare -A left_out=()
 
 # all proofs, or those named on the command line
 if [ $# -gt 0 ]; then

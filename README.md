@@ -198,9 +198,7 @@ control outputs known for 200 cycles after reset.
   passing line of the same test with seed 13.
 - Formal proofs: the relocation property "every moved entry stays in one of
   its two buckets at every write" is proved by k-induction (depth 8) with
-  helper invariants, at 16 buckets and a reduced seed. Its cover of a
-  complete execution from reset does not finish within the limit and is
-  left out of `make formal`, which prints it as left out. The filter bank
+  helper invariants, at 16 buckets and a reduced seed. The filter bank
   proof is unbounded (k-induction, depth 4). The reassembly proof is a
   12-cycle bound from reset and is not shown to reach every state. The
   proofs start from the reset seed and do not prove liveness.
