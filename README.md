@@ -198,9 +198,7 @@ control outputs known for 200 cycles after reset.
   coverage build makes its C++ too large to compile in the time budget.
 - Formal proofs: the relocation property "every moved entry stays in one of
   its two buckets at every write" is proved by k-induction (depth 8) with
-  helper invariants, at 16 buckets and a reduced seed. Its cover of a
-  complete execution from reset does not finish within the limit and is
-  left out of `make formal`, which prints it as left out. The filter bank
+  helper invariants, at 16 buckets and a reduced seed. The filter bank
   proof is unbounded (k-induction, depth 4). The reassembly proof is a
   12-cycle bound from reset and is not shown to reach every state. The
   proofs start from the reset seed and do not prove liveness.
@@ -241,9 +239,6 @@ control outputs known for 200 cycles after reset.
   cycle from the unit's own detection signals; only the totals over a walk
   come from the testbench alone.
 - `jl_upd.v` is 1,184 lines and has not been split.
-- The elaboration check warns that the relocation engine's node-table read
-  can pass the end of its 170 entries. The read is guarded by an index
-  test in the RTL, so the value is never used, but the warning remains.
 - `jl_req` has no unit testbench. It is tested at the top level and by its
   formal proof.
 - Relocation under errors is tested through one construction of a full
