@@ -77,12 +77,9 @@ module jl_upd_chk #(
     input logic [            87:0] upd_prb_wdata,
     input logic                    prb_upd_done,
 
-    input logic         upd_prb_req_q,
-    input logic [127:0] upd_snap_q,
-    input logic [  1:0] upd_settle_q,
+    input logic upd_prb_req_q,
 
     input logic [127:0] rob_upd_pending,
-    input logic         upd_reloc_q,
     input logic [6263:0] csr_seed
 );
 
@@ -279,7 +276,7 @@ module jl_upd_chk #(
 
   // fence: no on-chip write starts while older lookups are in flight
   logic chk_fence_clear;
-  assign chk_fence_clear = (upd_snap_q == '0) && (upd_settle_q == 2'd0);
+  assign chk_fence_clear = (u_cmd.upd_snap_q == '0) && (u_cmd.upd_settle_q == 2'd0);
 
   a_fence_prb :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -412,7 +409,7 @@ module jl_upd_chk #(
   a_reloc_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_prb_req && upd_prb_write && chk_chain_q &&
-      (upd_state_q == CHK_ST_RELOC_EXEC || upd_state_q == CHK_ST_ENTRY && upd_reloc_q) |->
+      (upd_state_q == CHK_ST_RELOC_EXEC || upd_state_q == CHK_ST_ENTRY && u_seq.upd_reloc_q) |->
       upd_prb_bank == chk_src_bank_q && upd_prb_bucket == chk_src_bucket_q && upd_prb_way == chk_src_way_q);
   c_reloc_chain :
   cover property (@(posedge clk) disable iff (!rst_n)

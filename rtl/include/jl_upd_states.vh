@@ -1,0 +1,27 @@
+// Update engine sequencer states
+
+localparam [4:0] ST_IDLE = 5'd0;
+localparam [4:0] ST_DECODE = 5'd1;
+localparam [4:0] ST_HASH = 5'd2;
+localparam [4:0] ST_READ_A = 5'd3;
+localparam [4:0] ST_READ_B = 5'd4;
+localparam [4:0] ST_MATCH = 5'd5;
+localparam [4:0] ST_DECIDE = 5'd6;
+localparam [4:0] ST_CLEAR_READ = 5'd7;
+localparam [4:0] ST_RELOC_SEARCH = 5'd8;
+localparam [4:0] ST_CNT_READ = 5'd9;
+localparam [4:0] ST_CNT_CALC = 5'd10;
+localparam [4:0] ST_CNT_WRITE = 5'd11;
+localparam [4:0] ST_FENCE = 5'd12;
+localparam [4:0] ST_FILTER = 5'd13;
+localparam [4:0] ST_MASK = 5'd14;
+localparam [4:0] ST_RELOC_EXEC = 5'd15;
+localparam [4:0] ST_ENTRY = 5'd16;
+localparam [4:0] ST_WALK = 5'd17;
+localparam [4:0] ST_SNAP = 5'd18;
+localparam [4:0] ST_STATUS = 5'd19;
+localparam [4:0] ST_REPAIR = 5'd20;
+localparam [4:0] ST_INIT_DRAIN = 5'd21;
+localparam [4:0] ST_INIT_RUN = 5'd22;
+localparam [4:0] ST_FIX_CHECK = 5'd23;
+localparam [4:0] ST_FIX_WRITE = 5'd24;
