@@ -47,7 +47,8 @@ Units
 Shared modules: ``jl_ram_sp`` (single-port RAM wrapper), ``jl_fifo``,
 ``jl_skid``, ``jl_rst_sync``, ``jl_h3`` (one H3 hash), ``jl_secded_enc`` and
 ``jl_secded_dec``. Every width, field position and code is a localparam in
-``rtl/include/jl_defs.vh``.
+``rtl/include/jl_defs.vh``, except the update engine's sequencer states, which
+are in ``rtl/include/jl_upd_states.vh``.
 
 Lookup path
 -----------
@@ -1039,6 +1040,44 @@ Counter memory. Single-beat reads and writes, one ID. A read that matches
 an outstanding write waits for its response. Each beat a command changes is
 read and written once, even when several of the route's six filter bits
 share a word.
+
+Modules. ``jl_upd`` itself only connects the engine's steps, one module
+each. Most steps load their registers in particular states of the
+sequencer, so the state codes are kept in ``rtl/include/jl_upd_states.vh``
+and included where they are decoded. A register belongs to the step that
+loads it. For example ``upd_state_q`` is in ``jl_upd_seq``, while the fence
+snapshot ``upd_snap_q`` is in ``jl_upd_cmd`` beside the status word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``jl_upd_cmd``
+     - command intake and fields, the bad-command checks, the status word,
+       the statistics outputs and the fence snapshot
+   * - ``jl_upd_seq``
+     - the sequencer: outcome decisions, write order, the request flags of
+       the index, filter and bucket ports, initialisation, and the start and
+       end of background jobs
+   * - ``jl_upd_fix``
+     - choice of the next job, and the retry slot and mask of index repairs
+   * - ``jl_upd_loc``
+     - the key (the route, or a shorter length during the covering search)
+       and its hash in ``jl_upd_key``, the compare of both candidate buckets
+       in ``jl_upd_match``, the bucket, filter word and counter addresses,
+       the way to write and the covering route
+   * - ``jl_upd_reloc``
+     - the relocation search and its execution
+   * - ``jl_upd_beat``
+     - the counter memory reads and writes of a command or job, the beats
+       read, and the counter arithmetic in ``jl_upd_cnt``
+   * - ``jl_upd_mem``
+     - the AXI4 master of the counter memory, its read-after-write order,
+       the zeroing bursts of initialisation and the memory error records
+   * - ``jl_upd_port``
+     - the request fields of the index, filter and bucket ports, and the
+       hand-over of the bucket port to the relocation unit while it runs
 
 Index repair
 ------------

@@ -231,7 +231,6 @@ control outputs known for 200 cycles after reset.
 - The index unit testbench takes the number of errors detected in each
   cycle from the unit's own detection signals; only the totals over a walk
   come from the testbench alone.
-- `jl_upd.v` is 1,184 lines and has not been split.
 - The elaboration check warns that the relocation engine's node-table read
   can pass the end of its 170 entries. The read is guarded by an index
   test in the RTL, so the value is never used, but the warning remains.
