@@ -238,7 +238,6 @@ control outputs known for 200 cycles after reset.
 - The index unit testbench takes the number of errors detected in each
   cycle from the unit's own detection signals; only the totals over a walk
   come from the testbench alone.
-- `jl_upd.v` is 1,184 lines and has not been split.
 - `jl_req` has no unit testbench. It is tested at the top level and by its
   formal proof.
 - Relocation under errors is tested through one construction of a full
