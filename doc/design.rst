@@ -722,7 +722,8 @@ release, into ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret``
 cycle and compares the pools with 48 and 3 directly, so a lookup accepted
 in cycle a holds its whole reservation for six cycles (a to a+5) and its
 surplus is free again for an acceptance in a+6. Every register stage on
-this loop costs about 18 query credits at one lookup a cycle.
+this loop costs the mean reservation, about 26 query credits at one lookup
+a cycle with 30% IPv6.
 
 Query credits come back in stream order, when the oldest query of the
 stream has issued. ``jl_bf_lanes`` keeps the position of every lane's head,
@@ -766,8 +767,9 @@ comes first a cycle later.
 
 A bank's two ports serve fixed halves of the lanes, so a bank whose two
 heads are both in even lanes takes one of them a cycle. The cycle model
-below shows no loss of rate from this against two ports open to every
-lane (0.995 against 0.995), and it halves the select.
+shows a loss of 0.002 lookups a cycle from this against two ports open to
+every lane (0.9947 against 0.9949 with fourteen lane rows), and it halves
+the select.
 
 The stage keeps a room count per bank (0 to ``BF_QDEPTH``), less the
 queries issued and plus the entry the bank freed, which reaches it one
@@ -921,16 +923,16 @@ lookup and one lookup a cycle, each bank gets ``m / 32`` queries a cycle:
 0.5 or 48-length lookups at 0.33. A 48-length run can reach at most 0.67,
 where every bank is busy every cycle. In one cycle the 32 lane heads, spread
 over 32 banks, put three or more queries on 8% of the banks (Poisson with
-mean 1), and two ports a bank turn away 3.3 of 32 heads a cycle on average.
-A turned-away head only waits in its lane, so two ports a bank carry about
-29 queries a cycle, well above the mean.
+mean 1). With each port taking one head of its half of the lanes, each port
+sees a mean of 0.5 heads, and about 6.8 of 32 heads a cycle are turned away
+on average. A turned-away head only waits in its lane, so the banks take
+about 25 queries a cycle, still well above the mean.
 
 Lanes and ring. The lanes hold the query credits, and every accepted
-lookup holds its whole reservation until its surplus returns: the front
-end's four cycles, the pack register, and the two register stages of the
-return, about 7 cycles. At one lookup a cycle with 30% IPv6 that is about 7
-x (0.7 x 16 + 0.3 x 48) = 180 credits, and an all-IPv6 stream needs 7 x 48
-= 336. Little's law adds the queries that wait in the lanes and banks: the
+lookup holds its whole reservation until its surplus returns, six cycles
+(see "Credits"). At one lookup a cycle with 30% IPv6 that is about 6 x
+(0.7 x 16 + 0.3 x 48) = 154 credits, and an all-IPv6 stream needs 6 x 48 =
+288. Little's law adds the queries that wait in the lanes and banks: the
 mean count times their wait, which grows quickly as the banks' load nears
 one query a cycle. The ring holds, by the same law, one to three entries a
 lookup for the same 7 cycles of reservation plus the lookup's time in the

@@ -397,3 +397,76 @@ only the requirements and that design.
      - low
      - The checker asserts at most ``BF_QDEPTH``.
      - checker in every test
+
+The revised design (release of two lookups a cycle, bank ports by lane
+parity, sixteen slots an entry, the stated credit timing) was read again by
+another reviewer under the same rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - Two lookups with no positive length cannot leave in one cycle,
+       because ``jl_rob`` has one port for the filter stage. A stream of
+       such lookups (random IPv4 addresses under /16s of /24 routes, outside
+       every one of them) is released at one a cycle, and by the model's
+       one-release row its median would be about 25 cycles.
+     - high
+     - None in this revision. A second filter port into ``jl_rob`` (by slot
+       parity) would fix it, at a change of the reorder buffer's merge
+       path. Listed in the README's known issues. The performance targets
+       are measured on lookups drawn over the table's routes, which mostly
+       probe.
+     - none
+   * - G2
+     - The ring had no valid bit and positive bits were never cleared: right
+       after reset an empty entry behind the head looks complete and could
+       be paired, and after a wrap a lookup could inherit an old positive
+       bit.
+     - medium
+     - Each lookup's first entry has a valid bit, set at allocation and
+       cleared at release, required for the head and the pair, and
+       allocation clears the positive bits of every entry it takes.
+     - dv/unit/bf; checker of jl_bf
+   * - G3
+     - The cell shares are smaller than the per-bit costs stated beside
+       them (lanes 112,896 at 3.5 cells a bit, bank queues 90,624 at 8),
+       which puts the stage near 375,000 cells.
+     - medium
+     - The measured counts of each part are given beside the shares, and a
+       miss of the cap is listed.
+     - make synth, per-part cell counts
+   * - G4
+     - Initialisation with lookups in flight blocks filter reads for 4,096
+       cycles or more.
+     - medium
+     - None needed: interface.rst holds intake and waits for every accepted
+       lookup before initialisation writes.
+     - t_reset, t_random_init
+   * - G5
+     - The positive-length stage recomputes 48 ranks and selects by them in
+       one cycle, which a first synthesis missed by 16 ps with 150 ps port
+       delays.
+     - low
+     - The record keeps the six group counts of its queried mask, so the
+       stage adds one count within a group of eight to a stored sum.
+     - make synth; layout of jl_bf
+   * - G6
+     - "Latency and timing as built" still gave the previous design's 14
+       cycles for one probe.
+     - low
+     - The section gives the new figures as measured by t_latency.
+     - t_latency
+   * - G7
+     - Sizing figures did not match the parity ports (6.8 heads turned away,
+       not 3.3), and the reservation hold was given as both six and seven
+       cycles.
+     - low
+     - Corrected in design.rst.
+     - none
