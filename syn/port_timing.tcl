@@ -8,16 +8,18 @@
 # level, so we time the ports against the clock arrival at a register of
 # this unit, the median one at WC, with the delays of jl.sdc unchanged.
 
-proc sdc_port_delay {text command side} {
-  if {![regexp "$command -$side (\[0-9.\]+) -clock clk" $text -> delay]} {
-    error "no $command -$side found in jl.sdc"
-  }
-  return $delay
+# port budgets of jl.sdc
+# jl.sdc is run in an interpreter of its own in which every timing command
+# does nothing, and its groups and budget_ports are taken from there.
+set sdc_reader [interp create]
+$sdc_reader eval {proc unknown {args} {}}
+$sdc_reader eval [list source [file join [file dirname [info script]] jl.sdc]]
+foreach name {clk_period port_wire port_skew port_shortest port_groups} {
+  set ::$name [$sdc_reader eval [list set $name]]
 }
-
-set sdc_file [open [file join [file dirname [info script]] jl.sdc]]
-set sdc_text [read $sdc_file]
-close $sdc_file
+proc ::budget_ports [$sdc_reader eval {info args budget_ports}] \
+  [$sdc_reader eval {info body budget_ports}]
+interp delete $sdc_reader
 
 # median register
 set arrivals {}
@@ -39,14 +41,7 @@ puts [format "port clock reference %s, %.1f ps at WC (registers %.1f to %.1f ps)
   [lindex $arrivals 0 0] [lindex $arrivals end 0]]
 
 # port delays against the reference
-set port_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set port_outputs [all_outputs]
-foreach side {max min} {
-  set_input_delay -$side [sdc_port_delay $sdc_text set_input_delay $side] -clock clk \
-    -reference_pin $reference_pin $port_inputs
-  set_output_delay -$side [sdc_port_delay $sdc_text set_output_delay $side] -clock clk \
-    -reference_pin $reference_pin $port_outputs
-}
+budget_ports -reference_pin $reference_pin
 
 # repair as the clock tree step would have done
 repair_timing_helper
