@@ -605,6 +605,209 @@ Error records and statistics
    ``idx_err_drop_corr`` of 2, so 0x170 grows by 3 and 0x18C by 2.
    ``*_stat_*`` are per-cycle event counts that ``jl_csr`` accumulates.
 
+Port budgets
+------------
+
+Every unit is laid out on its own, so a path from one unit into the next is
+timed in two halves. The sender's layout ends it at the port with an output
+delay X and leaves it 1,667 - X ps, and the receiver's layout starts it at
+the port with an input delay Y and leaves it 1,667 - Y ps. The two halves
+make a path that meets the clock in the block only when
+
+   X + Y >= 1,667 + 100 + 50 = 1,817 ps,
+
+where 100 ps is the allowance for the wire between the two units and 50 ps
+the allowance for the clock skew between them. For example, ``jl_prb``
+drives its results with X = 1,067 and keeps 600 ps for the decision
+register and the fast-result select, and ``jl_rob`` takes them with Y = 750
+and keeps 917 ps for the compare with its head and the merge into the
+output buffer. That is 1,517 ps of logic, and the wire and skew get the
+remaining 150 ps.
+
+Hold is bounded the same way. Every sender keeps its shortest path to a
+port at 30 ps or more at BC (minimum output delay -30), which a register
+and its output gate always give, and every receiver counts on no more than
+that less the skew (minimum input delay -20).
+
+A port driven straight from a register gets X = 1,417, which leaves the
+sender 250 ps for clock to output, the port buffer and the skew within its
+unit. The receiver then has 1,267 ps. In the ``jl_rob`` layout a registered
+output takes 186 ps from its register's clock at WC. Where both sides have
+logic, the cycle is split between them according to the logic found in the
+RTL and in the port paths of each unit synthesized at the layout's sizes.
+Every port outside the block is budgeted against a register on the other
+side, which gets the same 250 ps.
+
+``syn/jl.sdc`` holds the groups below, by name pattern, so that a new port
+of a pair (``bf_req_*``, for example) falls into its group. A port takes the
+first group that names it. The file refuses a pair that does not add up and
+a port of the design that no group names, which stops synthesis and the
+layout flow. The layout flow applies the same groups again after the clock
+tree, against the clock at a register of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - ports
+     - X (ps)
+     - Y (ps)
+     - sender / receiver logic (ps)
+     - why
+   * - from registers
+     - ``req_rob_*``, ``req_idx_*``, ``req_bf_*``, ``idx_bf_*``,
+       ``idx_req_*``, ``bf_prb_*``, ``bf_rob_*``, ``bf_req_*``,
+       ``prb_req_*``, ``rob_prb_*``, ``rob_req_*``, ``prb_upd_*``,
+       ``rob_upd_*``, ``*_err_*``, ``*_stat_*``
+     - 1,417
+     - 400
+     - 250 / 1,267
+     - registered at the sender (``idx_req_hold_req`` is an OR of the lane
+       flags)
+   * - ``prb_rob``
+     - ``prb_rob0_*``, ``prb_rob1_*``
+     - 1,067
+     - 750
+     - 600 / 917
+     - fast-result select in ``jl_prb``, head compare and merge in
+       ``jl_rob``
+   * - ``idx_upd``, ``bf_upd``
+     - ``idx_upd_*``, ``bf_upd_*``
+     - 1,217
+     - 600
+     - 450 / 1,067
+     - queue head select in the sender, job pick in ``jl_upd``
+   * - ``repair_ready``
+     - ``upd_idx_bad_ready``, ``upd_bf_perr_ready``
+     - 450
+     - 1,367
+     - 1,217 / 300
+     - job pick, with paths through ``jl_upd`` (table below)
+   * - ``upd_idx``
+     - ``upd_idx_*``
+     - 1,317
+     - 500
+     - 350 / 1,167
+     - request register with a large fan-out, walk decode in ``jl_idx``
+   * - ``upd_bf``
+     - ``upd_bf_*``
+     - 1,367
+     - 450
+     - 300 / 1,217
+     - request register with a large fan-out
+   * - ``upd_prb``
+     - ``upd_prb_*``
+     - 1,267
+     - 550
+     - 400 / 1,117
+     - select between relocation and command, then check-bit encode and
+       bank steering to the RAMs in ``jl_prb``
+   * - ``csr_lkp_enable``
+     - ``csr_lkp_enable``
+     - 917
+     - 900
+     - 750 / 767
+     - path through ``jl_csr`` and ``jl_req`` (table below)
+   * - ``upd_csr``
+     - ``upd_csr_*``
+     - 1,267
+     - 550
+     - 400 / 1,117
+     - busy flag from a few gates, lookup enable through ``jl_csr``
+   * - ``csr``
+     - ``csr_*``
+     - 1,317
+     - 500
+     - 350 / 1,167
+     - registers behind a clamp
+   * - ``reset``
+     - ``rst_n`` of a unit
+     - 1,217
+     - 600
+     - 450 / 1,067
+     - flop of ``jl_rst_sync`` and the reset tree of the block
+   * - outside, inputs
+     - ``s_lkp_tvalid``, ``s_lkp_tdata``, ``m_rsp_tready``, ``s_cmd_tvalid``,
+       ``s_cmd_tdata``, ``m_sts_tready``, ``s_axil_*`` inputs,
+       ``m_axi_*`` inputs
+     - 1,417
+     - 400
+     - 250 / 1,267
+     - register outside the block
+   * - outside, outputs
+     - ``s_lkp_tready``, ``m_rsp_tvalid``, ``m_rsp_tdata``, ``s_cmd_tready``,
+       ``m_sts_tvalid``, ``m_sts_tdata``, ``s_axil_*`` outputs, ``m_axi_*``
+       outputs, ``irq``
+     - 400
+     - 1,417
+     - 1,267 / 250
+     - register outside the block
+
+A few outputs depend on inputs of the same unit in the same cycle. Such a
+path gets what its two neighbours leave, 1,667 - Y - X ps, with Y of its
+input and X of its output, and the ports at its ends have pairs of their
+own so that this stays positive. The last column is the synthesis estimate
+of the path through the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - from
+     - to
+     - left (ps)
+     - estimate (ps)
+   * - ``jl_req``
+     - ``csr_lkp_enable``
+     - ``s_lkp_tready``
+     - 367
+     - 81
+   * - ``jl_req``
+     - ``csr_write_share``
+     - ``s_lkp_tready``
+     - 767
+     - 393
+   * - ``jl_req``
+     - ``idx_req_hold_req``, ``bf_req_replay_valid``
+     - ``s_lkp_tready``
+     - 867
+     - 211
+   * - ``jl_csr``
+     - ``upd_csr_init_busy``, ``upd_csr_init_done``
+     - ``csr_lkp_enable``
+     - 200
+     - 67
+   * - ``jl_upd``
+     - ``idx_upd_bad_*``, ``bf_upd_perr_*``
+     - ``upd_idx_bad_ready``, ``upd_bf_perr_ready``
+     - 617
+     - 479
+   * - ``jl_upd``
+     - ``s_cmd_tvalid``, ``csr_upd_enable``
+     - ``upd_idx_bad_ready``, ``upd_bf_perr_ready``
+     - 817, 717
+     - 260
+   * - ``jl_upd``
+     - ``m_axi_rvalid``, ``m_axi_rresp``
+     - ``m_axi_bready``
+     - 867
+     - 110
+
+The lookup enable crosses two units in one cycle. The engine's init flags
+leave ``jl_upd`` within 400 ps, pass ``jl_csr`` in 200 ps and ``jl_req`` in
+367 ps, and reach the register outside in its 250 ps, with 150 ps for each
+of the three hops, which is exactly the period.
+
+Two groups of paths do not fit their budget yet. ``jl_bf`` runs
+``req_bf_*`` and ``idx_bf_*`` through about 1,360 ps of pack logic in its
+last layout (see "Latency and timing as built"), against the 1,267 ps that
+a registered sender leaves, and needs the register stage after the pack
+logic. In ``jl_upd`` the select of ``upd_prb_*`` drives about 110 muxes,
+and the unbuffered synthesis estimate of 674 ps is over its 400 ps. The
+estimates are on ideal clocks without wires and with high fan-out nets
+unbuffered, so they overstate such nets. The layouts of ``jl_rob``,
+``jl_csr``, ``jl_idx`` and ``jl_prb`` with these budgets are in the README.
+
 Filter stage
 ------------
 
@@ -1357,7 +1560,7 @@ not: its inputs from ``jl_req`` and ``jl_idx`` (the replay flag, the index
 answer) run through the length mux, the rank prefix counts, the rank
 compares and the hash select of ``jl_bf_pack`` and the bypass of
 ``jl_bf_buf`` in about 1,360 ps of cells after the port, against the
-1,167 ps that the port budget of 500 ps leaves. The layout misses by
+1,167 ps that the former port budget of 500 ps left. The layout misses by
 251 ps at WC on 11,918 endpoints, and by 41 ps on a second group from the
 bank answer tags to the reassembly release registers. The fix is a
 register stage between the pack logic and the input buffer, which costs a

@@ -259,3 +259,33 @@ and R11 are the faults of the earlier plan that led to the rework.
      - Budget lines corrected, and the synthesized count per part is given
        in design.rst.
      - synthesis of jl_bf alone
+
+Port budgets between units
+--------------------------
+
+The first rule for the port budgets of the unit layouts had the faults of
+row R16. The rule that replaced it is in design.rst, "Port budgets".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R16
+     - The first rule asked that the sender's output delay and the
+       receiver's input delay add up to at least the period less a wire
+       allowance, which has the wrong sign. X = 783 and Y = 784 meet it,
+       each unit passes with 884 and 883 ps of logic, and the joined path
+       takes 1,867 ps. The rule also said nothing of hold, and could leave
+       a path straight through a unit a negative budget.
+     - high
+     - X + Y must be at least the period plus the wire and skew
+       allowances. The minimum delays for hold are no larger than the
+       sender's shortest path gives, less the skew. The ports at the ends
+       of a path through a unit have pairs of their own.
+     - ``make pnr`` of every unit with the new constraints, and the slack
+       of the paths between units in the full-size ``make synth``
