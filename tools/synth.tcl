@@ -102,4 +102,17 @@ if {$units ne "none"} {
   foreach instance [lsort [dict keys $instances]] {
     report_checks -to $instance/* -format end -path_count 1 >> $out_dir/units.rpt
   }
+
+  # worst path from each kept unit into each other one
+  file delete $out_dir/between.rpt
+  foreach from [lsort [dict keys $instances]] {
+    foreach to [lsort [dict keys $instances]] {
+      if {$from ne $to} {
+        set report [open $out_dir/between.rpt a]
+        puts $report "$from to $to"
+        close $report
+        report_checks -from $from/* -to $to/* -format end -path_count 1 >> $out_dir/between.rpt
+      }
+    }
+  }
 }
