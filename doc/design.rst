@@ -783,6 +783,11 @@ of the path through the unit.
      - 617
      - 479
    * - ``jl_upd``
+     - ``idx_upd_bad_*``, ``bf_upd_perr_*``
+     - ``s_cmd_tready``
+     - 667
+     - 335
+   * - ``jl_upd``
      - ``s_cmd_tvalid``, ``csr_upd_enable``
      - ``upd_idx_bad_ready``, ``upd_bf_perr_ready``
      - 817, 717
@@ -807,6 +812,18 @@ and the unbuffered synthesis estimate of 674 ps is over its 400 ps. The
 estimates are on ideal clocks without wires and with high fan-out nets
 unbuffered, so they overstate such nets. The layouts of ``jl_rob``,
 ``jl_csr``, ``jl_idx`` and ``jl_prb`` with these budgets are in the README.
+
+The full-size synthesis (``make synth``) sees the joined paths whole, on
+ideal clocks without wires or buffering, and ``between.rpt`` gives the worst
+path from each unit into each other one. A joined path needs 150 ps of slack
+there to leave room for the wire and skew allowances. The pairs with logic
+on both sides have +214 ps (``jl_prb`` to ``jl_rob``), +198 ps (``jl_upd``
+to ``jl_prb``), +189 ps (``jl_bf`` to ``jl_upd``), +167 ps (``jl_idx`` to
+``jl_upd``) and +140 ps (``jl_upd`` to ``jl_idx``, the op length register
+into the row write enables of an index RAM). Three are negative, all into
+``jl_bf``: -241 ps from ``jl_upd`` (the write data to the pins of every bank
+RAM, unbuffered), -211 ps from ``jl_req`` and -123 ps from ``jl_idx`` (the
+pack and reassembly paths above).
 
 Filter stage
 ------------
@@ -1178,8 +1195,8 @@ units, the SDC without its ``current_design`` line). The top line counts the
 The same synthesis with the hierarchy flattened (``SYNTH_UNITS`` empty)
 gives 179,651 cells. Its worst setup slack is -586 ps, on the path from
 the ``req_bf_replay`` and hash inputs through the rank count and slot
-select into the window and buffer registers, with the SDC's 500 ps input
-delay on every port. In ``jl_top`` these inputs come from registers in
+select into the window and buffer registers, with the 500 ps input delay
+that the SDC then gave every port. In ``jl_top`` these inputs come from registers in
 ``jl_req`` and ``jl_idx``, but the pack path is still the stage's timing
 risk. The banks meet the clock (worst slack +46 ps, RAM output to the
 answer register).
@@ -1509,12 +1526,12 @@ paths, and the lane's word register meets the clock by 125 ps. Its worst
 path (-184 ps) runs from a lane's op code register into the row write
 enable and address registers of the IPv6 RAM.
 
-The full-size synthesis (``make synth``) of the whole block gives 502,886
-cells (92,486 registers) and an area of 3.61 mm2 with the RAM macros. The
-synthesis tool's estimate of the layout (wires, clock tree and buffers)
-meets the 1,667 ps clock with 57 ps to spare. Its strict report, on ideal
-clocks with wires by fanout and no buffering, gives these worst slacks per
-unit at the slow corner.
+The full-size synthesis (``make synth``) of the whole block with the port
+budgets gives 501,076 cells (92,486 registers) and an area of 3.61 mm2 with
+the RAM macros. The synthesis tool's estimate of the layout (wires, clock
+tree and buffers) meets the 1,667 ps clock with 43 ps to spare. Its strict
+report, on ideal clocks with wires by fanout and no buffering, gives these
+worst slacks per unit at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -1524,45 +1541,48 @@ unit at the slow corner.
      - worst slack (ps)
      - path
    * - ``jl_req``
-     - 22,982
-     - +49
+     - 23,251
+     - +151
      -
    * - ``jl_idx``
-     - 14,120
-     - +117
+     - 14,160
+     - +3
      -
    * - ``jl_bf``
-     - 193,913
-     - -238
-     - the replay flag of ``jl_req`` through the pack logic to the store
-       enables and data of the filter input buffer
+     - 192,540
+     - -241
+     - the engine's write data (``upd_bf_wr_data``) to the pins of every
+       bank RAM, an unbuffered net, and -211 ps from the replay flag of
+       ``jl_req`` to the reassembly
    * - ``jl_prb``
-     - 147,838
-     - +6
+     - 147,061
+     - +59
      -
    * - ``jl_rob``
-     - 27,670
-     - +165
+     - 27,753
+     - +214
      -
    * - ``jl_upd``
-     - 61,080
-     - -94
-     - the issue count of the counter memory port to its read count
+     - 61,180
+     - +126
+     -
    * - ``jl_csr``
-     - 35,278
-     - +7
+     - 35,126
+     - +46
      -
 
-The cell counts exclude the RAM macros. The unit layouts (``make pnr``,
-reduced table sizes) settle both negative paths. ``jl_upd`` meets the clock
-at both corners once the flow has sized and buffered it. ``jl_bf`` does
-not: its inputs from ``jl_req`` and ``jl_idx`` (the replay flag, the index
-answer) run through the length mux, the rank prefix counts, the rank
-compares and the hash select of ``jl_bf_pack`` and the bypass of
-``jl_bf_buf`` in about 1,360 ps of cells after the port, against the
-1,167 ps that the former port budget of 500 ps left. The layout misses by
-251 ps at WC on 11,918 endpoints, and by 41 ps on a second group from the
-bank answer tags to the reassembly release registers. The fix is a
+The cell counts include the RAM macros of the unit. The run before the
+port budgets (500 ps on every port) gave 502,886 cells, met the estimate by
+57 ps and missed in two units, ``jl_bf`` by 238 ps (the replay flag through
+the pack logic) and ``jl_upd`` by 94 ps (the issue count of the counter
+memory port to its read count). The layout of ``jl_upd`` met the clock at
+both corners. ``jl_bf`` does not: its inputs from ``jl_req`` and ``jl_idx``
+(the replay flag, the index answer) run through the length mux, the rank
+prefix counts, the rank compares and the hash select of ``jl_bf_pack`` and
+the bypass of ``jl_bf_buf`` in about 1,360 ps of cells after the port,
+against the 1,167 ps that the former port budget of 500 ps left. The layout
+misses by 251 ps at WC on 11,918 endpoints, and by 41 ps on a second group
+from the bank answer tags to the reassembly release registers. The fix is a
 register stage between the pack logic and the input buffer, which costs a
 cycle of latency and has not been made.
 

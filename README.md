@@ -127,33 +127,45 @@ the response channel is always ready.
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries | perf (t_insert_fail) |
 
-Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 502,886
+Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 501,076
 cells (92,486 registers), area 3.61 mm2 including the RAM macros, of which
-the filter stage `jl_bf` is 193,913 cells (budget 200,000). The synthesis
+the filter stage `jl_bf` is 192,540 cells (budget 200,000). The synthesis
 tool's estimate with wires, clock tree and buffers meets the clock with
-57 ps to spare. The strict report on ideal clocks without buffering misses
-on two units: `jl_bf` by 238 ps and `jl_upd` by 94 ps (doc/design.rst
-lists every unit).
+43 ps to spare. The strict report on ideal clocks without buffering misses
+in `jl_bf` only, by 241 ps (doc/design.rst lists every unit and the paths
+between units).
 
 Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 `make pnr-report`): each unit on its own at reduced table sizes
 (`IDX_AW` 10, `BF_WORD_AW` 8, `HT_BUCKET_AW` 8, every RAM from the ASAP7
-fakeram macros), both corners at 1,667 ps on extracted wires, ports at
-500 ps maximum and 50 ps minimum delay timed against the clock at one of
-the unit's registers, the routed netlist proved equal to the RTL. Six units
-pass and `jl_bf` misses setup at WC (see the known issues). The RTL is
-revision a88d5d3; later commits to rtl/ change only a bound checker in
-rtl/sva/, which synthesis does not read.
+fakeram macros), both corners at 1,667 ps on extracted wires, every port
+at the budget of its group (doc/design.rst, "Port budgets") timed against
+the clock at one of the unit's registers, the routed netlist proved equal
+to the RTL. `jl_rob`, `jl_csr`, `jl_idx` and `jl_prb` were laid out with
+these budgets and pass, on RTL revision 75ff4ec. The rows of `jl_req`,
+`jl_bf` and `jl_upd` are from revision a88d5d3 with the earlier budget of
+500 ps maximum and 50 ps minimum delay on every port, under which `jl_bf`
+misses setup at WC (see the known issues). The commits between the two
+revisions change only a bound checker in rtl/sva/, which synthesis does
+not read.
 
-| unit | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| jl_req | 30,939 | 0 | 4,156 | 47% | 214.2 | 30.9 | 455.0 | 29.3 | 0 | 0 | equivalent | pass |
-| jl_idx | 12,780 | 20 | 8,526 | 41% | 227.2 | 37.9 | 705.3 | 11.3 | 0 | 0 | equivalent | pass |
-| jl_bf | 216,749 | 96 | 62,903 | 42% | -251.5 | 43.0 | 447.4 | 22.1 | 0 | 0 | equivalent | fail (setup at WC) |
-| jl_prb | 155,869 | 96 | 53,689 | 42% | 123.2 | 43.6 | 560.7 | 28.2 | 0 | 0 | equivalent | pass |
-| jl_rob | 30,820 | 0 | 4,238 | 43% | 520.0 | 72.1 | 851.7 | 34.1 | 0 | 0 | equivalent | pass |
-| jl_upd | 63,580 | 0 | 8,019 | 45% | 129.3 | 37.3 | 409.7 | 20.7 | 0 | 0 | equivalent | pass |
-| jl_csr | 47,767 | 0 | 6,829 | 46% | 432.3 | 33.3 | 579.0 | 37.2 | 0 | 0 | equivalent | pass |
+| unit | port budgets | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| jl_req | 500 ps | 30,939 | 0 | 4,156 | 47% | 214.2 | 30.9 | 455.0 | 29.3 | 0 | 0 | equivalent | pass |
+| jl_idx | groups | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
+| jl_bf | 500 ps | 216,749 | 96 | 62,903 | 42% | -251.5 | 43.0 | 447.4 | 22.1 | 0 | 0 | equivalent | fail (setup at WC) |
+| jl_prb | groups | 155,280 | 96 | 53,859 | 42% | 39.6 | 51.7 | 137.3 | 18.3 | 0 | 0 | equivalent | pass |
+| jl_rob | groups | 31,059 | 0 | 4,275 | 43% | 50.3 | 49.8 | 159.0 | 9.6 | 0 | 0 | equivalent | pass |
+| jl_upd | 500 ps | 63,580 | 0 | 8,019 | 45% | 129.3 | 37.3 | 409.7 | 20.7 | 0 | 0 | equivalent | pass |
+| jl_csr | groups | 49,049 | 0 | 6,929 | 46% | 7.8 | 56.2 | 102.8 | 10.9 | 0 | 0 | equivalent | pass |
+
+With the budgets the worst setup paths of these layouts are at the ports.
+In `jl_rob`, `jl_idx` and `jl_prb` they are outputs driven from a register
+(through one gate in `jl_idx`), which take 170 to 210 ps of their 250 ps,
+the difference between the register's clock and the port clock included.
+In `jl_csr` it is the lookup enable, whose path through the unit has
+200 ps and takes 171 ps with the hold buffers that the minimum delays
+require.
 
 The gate-level checks of the synthesized block at reduced sizes (455,631
 cells, the index kept at full size because the testbench assumes it) pass
@@ -173,18 +185,21 @@ control outputs known for 200 cycles after reset.
   The paths start at the replay flag from `jl_req` and the index answer
   from `jl_idx` and run through about 1,360 ps of pack logic (length mux,
   rank counts, rank compares, hash select) into the input buffer and the
-  window, against the 1,167 ps that the port budget leaves. A second group,
+  window, against the 1,167 ps that the budget of 500 ps left. A second group,
   bank answer tags to the reassembly release registers, misses by 41 ps.
-  The full-size strict synthesis report shows the same structure (-238 ps).
-  The fix is a register stage after the pack logic, at a cycle of latency,
-  and it has not been made.
-- The strict synthesis report also misses by 94 ps in `jl_upd` (issue count
-  of the counter memory port to its read count). That unit's layout meets
-  the clock at both corners.
-- The port budgets of the unit layouts are one fixed split (500 ps to each
-  side). The timing between units is not checked by a layout of the whole
-  block, and the port clock is the median register of each unit, which
-  charges the skew within a unit to its port paths.
+  The full-size strict synthesis report shows the same structure (-211 ps
+  from `jl_req`). The port budgets now leave these paths 1,267 ps, as both
+  inputs come straight from registers, which is still short, and `jl_bf`
+  has not been laid out with them. The fix is a register stage after the
+  pack logic, at a cycle of latency, and it has not been made.
+- The port budgets rest on allowances of 100 ps for the wire and 50 ps for
+  the clock skew between two units, which no layout of the whole block has
+  checked. The port clock of a unit layout is its median register, so the
+  skew within a unit is charged to its port paths (under 10 ps in the four
+  layouts with the budgets). `jl_req`, `jl_bf` and `jl_upd` have not been
+  laid out with the budgets, and in the synthesis estimate the select in
+  front of `upd_prb_*` in `jl_upd` takes 674 ps of its 400 ps, on an
+  unbuffered net of about 110 loads.
 - `make coverage` runs ten top-level tests. The newer tests (t_err_count and
   the tests where commands, errors, register writes, resets and
   back-pressure meet) are not among them, because adding them to the
