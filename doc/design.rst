@@ -625,9 +625,10 @@ output buffer. That is 1,517 ps of logic, and the wire and skew get the
 remaining 150 ps.
 
 Hold is bounded the same way. Every sender keeps its shortest path to a
-port at 30 ps or more at BC (minimum output delay -30), which a register
-and its output gate always give, and every receiver counts on no more than
-that less the skew (minimum input delay -20).
+port at 30 ps or more at BC (minimum output delay -30), where a register
+and its output gate take about 40 ps, and every receiver counts on no more
+than that less the skew (minimum input delay -20). A path through a unit
+gets hold buffers where it is shorter than the 50 ps between the two.
 
 A port driven straight from a register gets X = 1,417, which leaves the
 sender 250 ps for clock to output, the port buffer and the skew within its

@@ -40,7 +40,7 @@ proc port_pair {name patterns output_delay input_delay} {
 # 250 ps for clock to output, its port buffer and the skew inside its unit.
 # Outside the block every port meets a register, which gets the same share.
 
-# lookups, all from registers but where noted
+# lookups, from registers (idx_req_hold_req through one gate)
 port_pair req_rob {req_rob_*} 1417 400
 port_pair req_idx {req_idx_*} 1417 400
 port_pair req_bf {req_bf_*} 1417 400
