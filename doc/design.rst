@@ -1042,10 +1042,10 @@ latency. Reassembly therefore releases the head and the lookup after it in
 the same cycle when both are complete. Their reorder slots are consecutive,
 so one is even and one odd. ``jl_prb`` takes a lookup on each lane's own
 port (``bf_prb0_*`` for even slots, ``bf_prb1_*`` for odd ones), and
-``jl_rob`` takes one on ``bf_rob_*``. Two lookups with positive slots go to
-the two probe ports, one with and one without to a probe port and to
-``jl_rob``, and when neither has a positive slot only the head leaves,
-because ``jl_rob`` has one port for the filter stage. Every entry is judged
+``jl_rob`` takes lookups with no positive length on two ports split the
+same way (``bf_rob0_*`` and ``bf_rob1_*``). Each lookup therefore has its
+own port whatever the other one does, and the pair leaves whenever both are
+complete. Every entry is judged
 as if it were the head (complete, any positive slot, and the same for the
 lookup that starts after its span), so the release, the ports and the pair
 are single-bit selects by the head pointer, and both possible next head
@@ -1235,7 +1235,7 @@ Latency
 An unloaded lookup takes 6 cycles from ``idx_bf_valid`` to
 ``bf_prb0_valid`` or ``bf_prb1_valid`` when no two of its queried words share a bank, and one
 more cycle for each further query in one bank. A lookup whose queries all
-test negative reaches ``bf_rob_valid`` in 5, and one with no query in 2.
+test negative reaches ``bf_rob0_valid`` or ``bf_rob1_valid`` in 5, and one with no query in 2.
 
 .. list-table::
    :header-rows: 1
@@ -1251,7 +1251,7 @@ test negative reaches ``bf_rob_valid`` in 5, and one with no query in 2.
    * - t+3
      - test, answer register
    * - t+4
-     - reassembly update and release, release register (``bf_rob_*`` out
+     - reassembly update and release, release register (``bf_rob0_*``, ``bf_rob1_*`` out
        of it at t+5)
    * - t+5
      - positive lengths, output register
@@ -1617,7 +1617,7 @@ Latency and timing as built
 An unloaded lookup with one probe takes 14 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
 lookup adds 3 cycles. A lookup with no positive length spends one cycle in
-``jl_rob`` after ``bf_rob_valid`` and takes 10 cycles, or 7 when its index
+``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 10 cycles, or 7 when its index
 entry has no mask bit set. ``t_latency`` (``make test``) measured 14, 17 and
 20 cycles for one, two and three probes and 7 and 10 cycles without a probe,
 for both families. The probe and release rows are also checked cycle by

@@ -418,12 +418,10 @@ another reviewer under the same rules.
        every one of them) is released at one a cycle, and by the model's
        one-release row its median would be about 25 cycles.
      - high
-     - None in this revision. A second filter port into ``jl_rob`` (by slot
-       parity) would fix it, at a change of the reorder buffer's merge
-       path. Listed in the README's known issues. The performance targets
-       are measured on lookups drawn over the table's routes, which mostly
-       probe.
-     - none
+     - ``jl_rob`` takes two ports from the filter stage, split by slot
+       parity like the probe ports, so a pair leaves whatever its positive
+       lengths.
+     - dv/unit/rob; dv/unit/bf; t_perf_lookup
    * - G2
      - The ring had no valid bit and positive bits were never cleared: right
        after reset an empty entry behind the head looks complete and could
