@@ -657,7 +657,7 @@ tree, against the clock at a register of the unit.
      - why
    * - from registers
      - ``req_rob_*``, ``req_idx_*``, ``req_bf_*``, ``idx_bf_*``,
-       ``idx_req_*``, ``bf_prb_*``, ``bf_rob_*``, ``bf_req_*``,
+       ``idx_req_*``, ``bf_prb0_*``, ``bf_prb1_*``, ``bf_rob0_*``, ``bf_rob1_*``, ``bf_req_*``,
        ``prb_req_*``, ``rob_prb_*``, ``rob_req_*``, ``prb_upd_*``,
        ``rob_upd_*``, ``*_err_*``, ``*_stat_*``
      - 1,417
