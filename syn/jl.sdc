@@ -46,7 +46,7 @@ port_pair req_idx {req_idx_*} 1417 400
 port_pair req_bf {req_bf_*} 1417 400
 port_pair idx_bf {idx_bf_*} 1417 400
 port_pair idx_req {idx_req_*} 1417 400
-port_pair bf_prb {bf_prb_*} 1417 400
+port_pair bf_prb {bf_prb_* bf_prb0_* bf_prb1_*} 1417 400
 port_pair bf_rob {bf_rob_*} 1417 400
 port_pair bf_req {bf_req_*} 1417 400
 port_pair prb_req {prb_req_*} 1417 400
