@@ -657,7 +657,8 @@ tree, against the clock at a register of the unit.
      - why
    * - from registers
      - ``req_rob_*``, ``req_idx_*``, ``req_bf_*``, ``idx_bf_*``,
-       ``idx_req_*``, ``bf_prb_*``, ``bf_rob_*``, ``bf_req_*``,
+       ``idx_req_*``, ``bf_prb_*`` (``bf_prb0_*`` and ``bf_prb1_*`` at
+       ``jl_prb``), ``bf_rob_*``, ``bf_req_*``,
        ``prb_req_*``, ``rob_prb_*``, ``rob_req_*``, ``prb_upd_*``,
        ``rob_upd_*``, ``*_err_*``, ``*_stat_*``
      - 1,417
@@ -804,15 +805,21 @@ leave ``jl_upd`` within 400 ps, pass ``jl_csr`` in 200 ps and ``jl_req`` in
 367 ps, and reach the register outside in its 250 ps, with 150 ps for each
 of the three hops, which is exactly the period.
 
-Two groups of paths do not fit their budget yet. ``jl_bf`` runs
+One group of paths does not fit its budget yet. ``jl_bf`` runs
 ``req_bf_*`` and ``idx_bf_*`` through about 1,360 ps of pack logic in its
 last layout (see "Latency and timing as built"), against the 1,267 ps that
 a registered sender leaves, and needs the register stage after the pack
-logic. In ``jl_upd`` the select of ``upd_prb_*`` drives about 110 muxes,
-and the unbuffered synthesis estimate of 674 ps is over its 400 ps. The
-estimates are on ideal clocks without wires and with high fan-out nets
-unbuffered, so they overstate such nets. The layouts of ``jl_rob``,
-``jl_csr``, ``jl_idx`` and ``jl_prb`` with these budgets are in the README.
+logic.
+
+The select of ``upd_prb_*`` in ``jl_upd`` drives about 110 muxes, and the
+synthesis estimate of 674 ps is over its 400 ps. The estimates are on ideal
+clocks without wires and with high fan-out nets unbuffered, so they
+overstate such nets. In the layout of ``jl_upd`` the state decode and the
+buffer tree behind it take 366 ps, and the port meets its budget by 24 ps.
+``jl_prb`` meets its side of the pair by 23 ps, on the check-bit encode and
+the steering of the write word to the bank RAMs. The layouts of ``jl_rob``,
+``jl_csr``, ``jl_idx``, ``jl_prb`` and ``jl_upd`` with these budgets are in
+the README.
 
 The full-size synthesis (``make synth``) sees the joined paths whole, on
 ideal clocks without wires or buffering, and ``between.rpt`` gives the worst

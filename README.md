@@ -148,35 +148,45 @@ Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 fakeram macros), both corners at 1,667 ps on extracted wires, every port
 at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
-to the RTL. `jl_rob`, `jl_csr`, `jl_idx` and `jl_prb` were laid out with
-these budgets and pass, on RTL revision 75ff4ec. The rows of `jl_req`,
-`jl_bf` and `jl_upd` are from revision a88d5d3 with the earlier budget of
-500 ps maximum and 50 ps minimum delay on every port, under which `jl_bf`
-misses setup at WC (see the known issues). The commits between the two
-revisions change only a bound checker in rtl/sva/, which synthesis does
-not read.
+to the RTL. `jl_upd` and `jl_prb` were laid out with these budgets on RTL
+revision 130b93a, which has the update engine split into one module per
+step and the two lookup ports of the probe unit. `jl_rob`, `jl_csr` and
+`jl_idx` were laid out on revision 75ff4ec, and their RTL has not changed
+since. All five pass. The rows of `jl_req` and `jl_bf` are from revision
+a88d5d3 with the earlier budget of 500 ps maximum and 50 ps minimum delay
+on every port, under which `jl_bf` misses setup at WC (see the known
+issues). Between a88d5d3 and 75ff4ec only a bound checker in rtl/sva/
+changed, which synthesis does not read.
 
 | unit | port budgets | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | jl_req | 500 ps | 30,939 | 0 | 4,156 | 47% | 214.2 | 30.9 | 455.0 | 29.3 | 0 | 0 | equivalent | pass |
 | jl_idx | groups | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
 | jl_bf | 500 ps | 216,749 | 96 | 62,903 | 42% | -251.5 | 43.0 | 447.4 | 22.1 | 0 | 0 | equivalent | fail (setup at WC) |
-| jl_prb | groups | 155,280 | 96 | 53,859 | 42% | 39.6 | 51.7 | 137.3 | 18.3 | 0 | 0 | equivalent | pass |
+| jl_prb | groups | 156,413 | 96 | 53,800 | 42% | 19.7 | 48.9 | 123.9 | 6.1 | 0 | 0 | equivalent | pass |
 | jl_rob | groups | 31,059 | 0 | 4,275 | 43% | 50.3 | 49.8 | 159.0 | 9.6 | 0 | 0 | equivalent | pass |
-| jl_upd | 500 ps | 63,580 | 0 | 8,019 | 45% | 129.3 | 37.3 | 409.7 | 20.7 | 0 | 0 | equivalent | pass |
+| jl_upd | groups | 63,822 | 0 | 8,061 | 46% | 23.8 | 35.1 | 174.4 | 2.4 | 0 | 0 | equivalent | pass |
 | jl_csr | groups | 49,049 | 0 | 6,929 | 46% | 7.8 | 56.2 | 102.8 | 10.9 | 0 | 0 | equivalent | pass |
 
 With the budgets the worst setup paths of these layouts are at the ports.
 In `jl_rob`, `jl_idx` and `jl_prb` they are outputs driven from a register
-(through one gate in `jl_idx`), which take 170 to 210 ps of their 250 ps,
+(through one gate in `jl_idx`), which take 170 to 230 ps of their 250 ps,
 the difference between the register's clock and the port clock included.
 In `jl_csr` it is the lookup enable, whose path through the unit has
 200 ps and takes 171 ps with the hold buffers that the minimum delays
-require.
+require. In `jl_upd` it is the select in front of `upd_prb_*` between the
+relocation unit's request and the command's. The decode of the engine
+state and the buffer tree to the 103 muxes take 366 ps from the state
+register's clock, and the path meets its 400 ps with 23.8 ps to spare. On
+the other side of that pair, `jl_prb` takes the write word from the port
+through the check-bit encode to the write data pins of the bank RAMs in
+790 ps and meets by 23.3 ps. The RAM macros get the clock about 250 ps
+before the port clock, which leaves that path about 810 ps of its 1,117 ps.
+Both halves of `upd_prb_*` thus fit, with little to spare.
 
 The gate-level checks of the synthesized block at reduced sizes (455,631
 cells, the index kept at full size because the testbench assumes it) pass
-on the same revision: `make gate-test` runs t_smoke on the netlist with our
+on revision a88d5d3: `make gate-test` runs t_smoke on the netlist with our
 RAM models and finds no unknown value on an output in 300,084 cycles, and
 `make gate-reset` starts the netlist from unknown values and finds all 16
 control outputs known for 200 cycles after reset.
@@ -202,11 +212,9 @@ control outputs known for 200 cycles after reset.
 - The port budgets rest on allowances of 100 ps for the wire and 50 ps for
   the clock skew between two units, which no layout of the whole block has
   checked. The port clock of a unit layout is its median register, so the
-  skew within a unit is charged to its port paths (under 10 ps in the four
-  layouts with the budgets). `jl_req`, `jl_bf` and `jl_upd` have not been
-  laid out with the budgets, and in the synthesis estimate the select in
-  front of `upd_prb_*` in `jl_upd` takes 674 ps of its 400 ps, on an
-  unbuffered net of about 110 loads.
+  skew within a unit is charged to its port paths (under 10 ps in the six
+  layouts with the budgets). `jl_req` and `jl_bf` have not been laid out
+  with the budgets.
 - `make coverage` runs ten top-level tests. The newer tests (t_err_count and
   the tests where commands, errors, register writes, resets and
   back-pressure meet) are not among them, because adding them to the
