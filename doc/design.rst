@@ -47,7 +47,8 @@ Units
 Shared modules: ``jl_ram_sp`` (single-port RAM wrapper), ``jl_fifo``,
 ``jl_skid``, ``jl_rst_sync``, ``jl_h3`` (one H3 hash), ``jl_secded_enc`` and
 ``jl_secded_dec``. Every width, field position and code is a localparam in
-``rtl/include/jl_defs.vh``.
+``rtl/include/jl_defs.vh``, except the update engine's sequencer states, which
+are in ``rtl/include/jl_upd_states.vh``.
 
 Lookup path
 -----------
@@ -72,12 +73,13 @@ puts the queries of all lookups into one stream over 32 lanes, longest
 length first within a lookup, so that a lookup with few lengths shares the
 slots of a cycle with the next one. A lookup identical to the one before it
 issues no query and takes that lookup's positive lengths. Each lane issues
-its head to the head's bank, up to two a bank per cycle. Each bank reads
+its head to the head's bank, up to two a bank per cycle, one from the even
+and one from the odd lanes. Each bank reads
 one word a cycle, the read answers every queued query for that word, and
 the bank hands the answers to reassembly one a cycle. A query is positive
 when all six of its bits are set or the word's parity is bad. Reassembly
-holds 64 entries of eight slots in arrival order and releases the oldest
-lookup once none of its slots is pending. A lookup with no positive length,
+holds 64 entries of sixteen slots in arrival order and releases the
+oldest lookup, and the one after it, once none of their slots is pending. A lookup with no positive length,
 or with an uncorrectable index entry, goes straight to ``jl_rob``. The
 section "Filter stage" below gives the details.
 
@@ -125,7 +127,7 @@ Each lane is a loop of stages around its bank request. A lookup enters the
 loop either straight from ``jl_bf`` (when the lane has nothing waiting for
 the pick) or through the age pick, probes its longest remaining positive length, and on a miss goes
 round again with the next length without passing the pick. Cycle numbers
-below count from the cycle in which ``bf_prb_valid`` is high.
+below count from the cycle in which the lane's ``bf_prb0_valid`` or ``bf_prb1_valid`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +395,7 @@ For an unloaded lookup whose first probe hits:
      - logic in the cycle
    * - 0
      - A
-     - ``bf_prb_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
+     - the lane's ``bf_prb*_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
        longest length, prefix masked; key register loaded
    * - 1
      - H
@@ -485,8 +487,8 @@ jl_req to jl_bf
    bits, upper 32 zero for IPv4) and ``_uncorrectable``.
    ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret`` (4 bits)
    return query and reassembly entry credits (see "Credits" under "Filter
-   stage"). ``jl_req`` admits a lookup only when 48 query credits and 6
-   entry credits are free, and reserves 16 and 2 for IPv4 or 48 and 6 for
+   stage"). ``jl_req`` admits a lookup only when 48 query credits and 3
+   entry credits are free, and reserves 16 and 1 for IPv4 or 48 and 3 for
    IPv6.
 
 Probe-work credit returns
@@ -494,10 +496,11 @@ Probe-work credit returns
    counts returned in this cycle.
 
 jl_bf to jl_prb
-   ``bf_prb_valid`` with ``_slot``, ``_family``, ``_prefix``, ``_pos`` (bit
+   ``bf_prb0_valid`` (even slots, lane 0) and ``bf_prb1_valid`` (odd slots,
+   lane 1), each with ``_slot``, ``_family``, ``_prefix``, ``_pos`` (bit
    ``i`` is length ``17 + i``, never zero), ``_short_valid``, ``_short_len``
-   and ``_short_nh``; at most one a cycle, never refused. ``jl_prb`` holds a
-   context per slot, so there is always room.
+   and ``_short_nh``; at most one a port a cycle, never refused. ``jl_prb``
+   holds a context per slot, so there is always room.
 
 Results into jl_rob
    ``bf_rob_*``, ``prb_rob0_*`` and ``prb_rob1_*`` each carry ``valid``,
@@ -602,12 +605,239 @@ Error records and statistics
    ``idx_err_drop_corr`` of 2, so 0x170 grows by 3 and 0x18C by 2.
    ``*_stat_*`` are per-cycle event counts that ``jl_csr`` accumulates.
 
+Port budgets
+------------
+
+Every unit is laid out on its own, so a path from one unit into the next is
+timed in two halves. The sender's layout ends it at the port with an output
+delay X and leaves it 1,667 - X ps, and the receiver's layout starts it at
+the port with an input delay Y and leaves it 1,667 - Y ps. The two halves
+make a path that meets the clock in the block only when
+
+   X + Y >= 1,667 + 100 + 50 = 1,817 ps,
+
+where 100 ps is the allowance for the wire between the two units and 50 ps
+the allowance for the clock skew between them. For example, ``jl_prb``
+drives its results with X = 1,067 and keeps 600 ps for the decision
+register and the fast-result select, and ``jl_rob`` takes them with Y = 750
+and keeps 917 ps for the compare with its head and the merge into the
+output buffer. That is 1,517 ps of logic, and the wire and skew get the
+remaining 150 ps.
+
+Hold is bounded the same way. Every sender keeps its shortest path to a
+port at 30 ps or more at BC (minimum output delay -30), where a register
+and its output gate take about 40 ps, and every receiver counts on no more
+than that less the skew (minimum input delay -20). A path through a unit
+gets hold buffers where it is shorter than the 50 ps between the two.
+
+A port driven straight from a register gets X = 1,417, which leaves the
+sender 250 ps for clock to output, the port buffer and the skew within its
+unit. The receiver then has 1,267 ps. In the ``jl_rob`` layout a registered
+output takes 186 ps from its register's clock at WC. Where both sides have
+logic, the cycle is split between them according to the logic found in the
+RTL and in the port paths of each unit synthesized at the layout's sizes.
+Every port outside the block is budgeted against a register on the other
+side, which gets the same 250 ps.
+
+``syn/jl.sdc`` holds the groups below, by name pattern, so that a new port
+of a pair (``bf_req_*``, for example) falls into its group. A port takes the
+first group that names it. The file refuses a pair that does not add up and
+a port of the design that no group names, which stops synthesis and the
+layout flow. The layout flow applies the same groups again after the clock
+tree, against the clock at a register of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - ports
+     - X (ps)
+     - Y (ps)
+     - sender / receiver logic (ps)
+     - why
+   * - from registers
+     - ``req_rob_*``, ``req_idx_*``, ``req_bf_*``, ``idx_bf_*``,
+       ``idx_req_*``, ``bf_prb0_*``, ``bf_prb1_*``, ``bf_rob0_*``, ``bf_rob1_*``, ``bf_req_*``,
+       ``prb_req_*``, ``rob_prb_*``, ``rob_req_*``, ``prb_upd_*``,
+       ``rob_upd_*``, ``*_err_*``, ``*_stat_*``
+     - 1,417
+     - 400
+     - 250 / 1,267
+     - registered at the sender (``idx_req_hold_req`` is an OR of the lane
+       flags)
+   * - ``prb_rob``
+     - ``prb_rob0_*``, ``prb_rob1_*``
+     - 1,067
+     - 750
+     - 600 / 917
+     - fast-result select in ``jl_prb``, head compare and merge in
+       ``jl_rob``
+   * - ``idx_upd``, ``bf_upd``
+     - ``idx_upd_*``, ``bf_upd_*``
+     - 1,217
+     - 600
+     - 450 / 1,067
+     - queue head select in the sender, job pick in ``jl_upd``
+   * - ``repair_ready``
+     - ``upd_idx_bad_ready``, ``upd_bf_perr_ready``
+     - 450
+     - 1,367
+     - 1,217 / 300
+     - job pick, with paths through ``jl_upd`` (table below)
+   * - ``upd_idx``
+     - ``upd_idx_*``
+     - 1,317
+     - 500
+     - 350 / 1,167
+     - request register with a large fan-out, walk decode in ``jl_idx``
+   * - ``upd_bf``
+     - ``upd_bf_*``
+     - 1,367
+     - 450
+     - 300 / 1,217
+     - request register with a large fan-out
+   * - ``upd_prb``
+     - ``upd_prb_*``
+     - 1,267
+     - 550
+     - 400 / 1,117
+     - select between relocation and command, then check-bit encode and
+       bank steering to the RAMs in ``jl_prb``
+   * - ``csr_lkp_enable``
+     - ``csr_lkp_enable``
+     - 917
+     - 900
+     - 750 / 767
+     - path through ``jl_csr`` and ``jl_req`` (table below)
+   * - ``upd_csr``
+     - ``upd_csr_*``
+     - 1,267
+     - 550
+     - 400 / 1,117
+     - busy flag from a few gates, lookup enable through ``jl_csr``
+   * - ``csr``
+     - ``csr_*``
+     - 1,317
+     - 500
+     - 350 / 1,167
+     - registers behind a clamp
+   * - ``reset``
+     - ``rst_n`` of a unit
+     - 1,217
+     - 600
+     - 450 / 1,067
+     - flop of ``jl_rst_sync`` and the reset tree of the block
+   * - outside, inputs
+     - ``s_lkp_tvalid``, ``s_lkp_tdata``, ``m_rsp_tready``, ``s_cmd_tvalid``,
+       ``s_cmd_tdata``, ``m_sts_tready``, ``s_axil_*`` inputs,
+       ``m_axi_*`` inputs
+     - 1,417
+     - 400
+     - 250 / 1,267
+     - register outside the block
+   * - outside, outputs
+     - ``s_lkp_tready``, ``m_rsp_tvalid``, ``m_rsp_tdata``, ``s_cmd_tready``,
+       ``m_sts_tvalid``, ``m_sts_tdata``, ``s_axil_*`` outputs, ``m_axi_*``
+       outputs, ``irq``
+     - 400
+     - 1,417
+     - 1,267 / 250
+     - register outside the block
+
+A few outputs depend on inputs of the same unit in the same cycle. Such a
+path gets what its two neighbours leave, 1,667 - Y - X ps, with Y of its
+input and X of its output, and the ports at its ends have pairs of their
+own so that this stays positive. The last column is the synthesis estimate
+of the path through the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - from
+     - to
+     - left (ps)
+     - estimate (ps)
+   * - ``jl_req``
+     - ``csr_lkp_enable``
+     - ``s_lkp_tready``
+     - 367
+     - 81
+   * - ``jl_req``
+     - ``csr_write_share``
+     - ``s_lkp_tready``
+     - 767
+     - 393
+   * - ``jl_req``
+     - ``idx_req_hold_req``, ``bf_req_replay_valid``
+     - ``s_lkp_tready``
+     - 867
+     - 211
+   * - ``jl_csr``
+     - ``upd_csr_init_busy``, ``upd_csr_init_done``
+     - ``csr_lkp_enable``
+     - 200
+     - 67
+   * - ``jl_upd``
+     - ``idx_upd_bad_*``, ``bf_upd_perr_*``
+     - ``upd_idx_bad_ready``, ``upd_bf_perr_ready``
+     - 617
+     - 479
+   * - ``jl_upd``
+     - ``idx_upd_bad_*``, ``bf_upd_perr_*``
+     - ``s_cmd_tready``
+     - 667
+     - 335
+   * - ``jl_upd``
+     - ``s_cmd_tvalid``, ``csr_upd_enable``
+     - ``upd_idx_bad_ready``, ``upd_bf_perr_ready``
+     - 817, 717
+     - 260
+   * - ``jl_upd``
+     - ``m_axi_rvalid``, ``m_axi_rresp``
+     - ``m_axi_bready``
+     - 867
+     - 110
+
+The lookup enable crosses two units in one cycle. The engine's init flags
+leave ``jl_upd`` within 400 ps, pass ``jl_csr`` in 200 ps and ``jl_req`` in
+367 ps, and reach the register outside in its 250 ps, with 150 ps for each
+of the three hops, which is exactly the period.
+
+One group of paths does not fit its budget yet. ``jl_bf`` runs
+``req_bf_*`` and ``idx_bf_*`` through about 1,360 ps of pack logic in its
+last layout (see "Latency and timing as built"), against the 1,267 ps that
+a registered sender leaves, and needs the register stage after the pack
+logic.
+
+The select of ``upd_prb_*`` in ``jl_upd`` drives about 110 muxes, and the
+synthesis estimate of 674 ps is over its 400 ps. The estimates are on ideal
+clocks without wires and with high fan-out nets unbuffered, so they
+overstate such nets. In the layout of ``jl_upd`` the state decode and the
+buffer tree behind it take 366 ps, and the port meets its budget by 24 ps.
+``jl_prb`` meets its side of the pair by 23 ps, on the check-bit encode and
+the steering of the write word to the bank RAMs. The layouts of ``jl_rob``,
+``jl_csr``, ``jl_idx``, ``jl_prb`` and ``jl_upd`` with these budgets are in
+the README.
+
+The full-size synthesis (``make synth``) sees the joined paths whole, on
+ideal clocks without wires or buffering, and ``between.rpt`` gives the worst
+path from each unit into each other one. A joined path needs 150 ps of slack
+there to leave room for the wire and skew allowances. The pairs with logic
+on both sides have +214 ps (``jl_prb`` to ``jl_rob``), +198 ps (``jl_upd``
+to ``jl_prb``), +189 ps (``jl_bf`` to ``jl_upd``), +167 ps (``jl_idx`` to
+``jl_upd``) and +140 ps (``jl_upd`` to ``jl_idx``, the op length register
+into the row write enables of an index RAM). Three are negative, all into
+``jl_bf``: -241 ps from ``jl_upd`` (the write data to the pins of every bank
+RAM, unbuffered), -211 ps from ``jl_req`` and -123 ps from ``jl_idx`` (the
+pack and reassembly paths above).
+
 Filter stage
 ------------
 
 The filter stage (``jl_bf``) takes one lookup a cycle from the front end
 and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
-or to ``jl_rob`` when it has none. Every queried length of a lookup, up to
+or to ``jl_rob`` when it has none, up to two lookups a cycle. Every queried length of a lookup, up to
 all 48, becomes one query, and the queries of all lookups form one stream
 that is cut into 32 lanes. A lookup therefore costs its query count over
 32 issue slots and never more, whatever the number of its lengths, and no
@@ -626,7 +856,7 @@ one module each.
        check, entry allocation, credit returns at the mask
    * - lanes
      - ``jl_bf_lanes``
-     - 32 lane queues of ``BF_LANE_ROWS`` (10) queries, the oldest query,
+     - 32 lane queues of ``BF_LANE_ROWS`` (16) queries, the oldest query,
        query credit returns
    * - issue
      - ``jl_bf_issue``
@@ -638,8 +868,9 @@ one module each.
        one tester, one answer port; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
-     - 64 entries of eight slots, lookup records, in-order release, the
-       positive-length stage, credit returns at release
+     - 64 entries of sixteen slots, lookup records, in-order release of up
+       to two lookups a cycle, two positive-length stages, credit returns at
+       release
    * - parity
      - ``jl_bf_perr``
      - error log, dropped-record count, repair reports
@@ -670,8 +901,10 @@ Packing
 
 A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 ``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
-bits that belong to the family (the low 16 for IPv4), none when the entry is
-uncorrectable, and none for a follower (see "Identical lookups").
+bits that belong to the family (the low 16 for IPv4), or none when the
+entry is uncorrectable. A follower (see "Identical lookups") keeps its
+queried lengths in its record and for its probe-work credits, but issues no
+query, so its ``k`` in the stream is 0.
 ``jl_bf_rank`` gives every queried length its rank, counted in six groups
 of eight and summed over the groups above, and the total ``k``. The lane
 of each length is its rank plus ``w``, modulo 32, and ranks 32 to 47 are the
@@ -689,10 +922,11 @@ queues and reassembly, at a cycle of latency. Also in cycle t, ``w``
 advances by ``k`` and the entry pointer by the span, both from registers,
 so the rank logic is the only deep path of the cycle.
 
-A query's tag is its reassembly entry and slot, 9 bits: rank ``r`` of a
-lookup whose first entry is ``e`` goes to entry ``e + r / 8``, slot
-``r mod 8``. The span is ``ceil(k / 8)``, and 1 for a lookup with no query,
-which still needs its record.
+A query's tag is its reassembly entry and slot, 10 bits: rank ``r`` of a
+lookup whose first entry is ``e`` goes to entry ``e + r / 16``, slot
+``r mod 16``. The span is ``ceil(k / 16)``, and 1 for a lookup with no
+query, which still needs its record. An IPv4 lookup always takes one entry
+and an IPv6 lookup at most three.
 
 Credits
 ~~~~~~~
@@ -700,22 +934,32 @@ Credits
 The front end never stalls, so ``jl_bf`` must always have room for what
 arrives. ``jl_req`` keeps two pools besides the probe-work credits:
 
-* query credits, ``32 x BF_LANE_ROWS`` (320), for places in the lanes;
+* query credits, ``32 x BF_LANE_ROWS`` (512), for places in the lanes;
 * entry credits, 64, for reassembly entries.
 
-A lookup is accepted only when at least 48 query credits and 6 entry
+A lookup is accepted only when at least 48 query credits and 3 entry
 credits are free, whatever its family, so the check is a compare of two
-registers. It then reserves 16 and 2 (IPv4) or 48 and 6 (IPv6). In the
-cycle after the pack register is loaded, ``jl_bf`` returns the surplus
-(reserved queries less ``k``, reserved entries less the span) and, every
-cycle, the query credits freed by the lanes and the entry credits of the
-lookups released. Both returns are registered at ``jl_bf``
-(``bf_req_qcredit_ret``, 9 bits, and ``bf_req_ecredit_ret``, 4 bits).
+registers. It then reserves 16 and 1 (IPv4) or 48 and 3 (IPv6).
+
+The surplus (reserved queries less the lookup's issued queries, reserved
+entries less its span) is counted in the arrival cycle from the mask, and
+``jl_bf`` registers it, summed with the credits freed in the lanes and by
+release, into ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret``
+(4 bits). ``jl_req`` adds the returns into its pool registers in the next
+cycle and compares the pools with 48 and 3 directly, so a lookup accepted
+in cycle a holds its whole reservation for six cycles (a to a+5) and its
+surplus is free again for an acceptance in a+6. Every register stage on
+this loop costs the mean reservation, about 26 query credits at one lookup
+a cycle with 30% IPv6.
 
 Query credits come back in stream order, when the oldest query of the
 stream has issued. ``jl_bf_lanes`` keeps the position of every lane's head,
 and the oldest query is the lowest of them (the write position when every
 lane is empty). A credit returns when that position moves past a query.
+The lanes compute the oldest position from their registered counts in the
+cycle after a pop, and the return goes straight into ``jl_bf``'s output
+register, so a lane place is free for an acceptance three cycles after its
+query issued.
 Because every query of the lanes then lies between the oldest one and the
 write position, no lane ever holds more than ``BF_LANE_ROWS`` queries,
 whatever the other lanes do. Returning a credit when a query issues would
@@ -734,22 +978,31 @@ positions, registered, and the credit return from its advance.
 Issue
 ~~~~~
 
-The issue stage orders the 32 lane heads from the lane of the oldest
-position upward, wrapping at 31. A head's rank is the number of heads ahead
-of it in that order that go to the same bank. A head issues when its rank
-is 0 and its bank has room for one query, or its rank is 1 and its bank has
-room for two, and its lane pops it. Port ``p`` of bank ``b`` is the head of
-bank ``b`` and rank ``p``, an AND-OR over 32 lanes, and the 64 ports are
-registered (staging, ``BF_WORD_AW + 36 + 9`` bits each). The oldest query of
-the stream always ranks first at its bank, so it issues as soon as its bank
-has room, and the oldest position, and with it the query credits, always
-moves on.
+Each bank has two ports, one for the even lanes and one for the odd lanes.
+The issue stage orders the lane heads from the lane of the oldest position
+upward, wrapping at 31, and port ``p`` of bank ``b`` takes the first head
+in that order among the lanes of parity ``p`` that go to bank ``b``. Both
+ports issue when the bank has room for two. With room for one, only the
+port whose head comes first in the order issues. A head that issues is
+popped by its lane. Each port is an AND-OR over 16 lanes, and the 64 ports
+are registered (staging, ``BF_WORD_AW + 36 + 10`` bits each). The oldest
+query of the stream comes first at its bank, so it issues as soon as its
+bank has room, and the oldest position, and with it the query credits,
+always moves on. The oldest position is registered, so after it moves the
+order starts from the old lane for one cycle, and the new oldest query
+comes first a cycle later.
+
+A bank's two ports serve fixed halves of the lanes, so a bank whose two
+heads are both in even lanes takes one of them a cycle. The cycle model
+shows a loss of 0.002 lookups a cycle from this against two ports open to
+every lane (0.9947 against 0.9949 with fourteen lane rows), and it halves
+the select.
 
 The stage keeps a room count per bank (0 to ``BF_QDEPTH``), less the
 queries issued and plus the entry the bank freed, which reaches it one
 cycle late. Because the count also holds the staged queries and that late
-entry, a bank queue never holds more than ``BF_QDEPTH - 1`` queries, and
-the checker asserts it.
+entry, a bank queue is never offered more than it can hold, and the
+checker asserts that it never holds more than ``BF_QDEPTH``.
 
 Bank
 ~~~~
@@ -779,37 +1032,52 @@ the held word.
 Reassembly
 ~~~~~~~~~~
 
-Reassembly is a ring of 64 entries of eight slots in arrival order. A
+Reassembly is a ring of 64 entries of sixteen slots in arrival order. A
 lookup takes ``span`` adjacent entries, allocated in the pack register
 cycle, and its first entry holds the lookup's record. Every entry holds a
 pending and a positive bit per slot, and the pending bits of the lookup's
 ``k`` slots are set at allocation. The 32 answer ports clear pending bits
-and set positive bits through a decode of their tags. The head lookup is
-released when none of its entries has a pending slot, counting this
-cycle's answers, so a lookup leaves in the cycle its last answer arrives.
+and set positive bits through a decode of their tags. A lookup is complete
+when none of its entries has a pending slot, counting this cycle's answers,
+so a lookup can leave in the cycle its last answer arrives.
 
-Release runs at one lookup a cycle, the arrival rate. When the head goes to
-``jl_prb`` and the next lookup has a single entry, is not a follower, has
-all its answers and no positive slot, the next lookup goes to ``jl_rob`` in
-the same cycle, as before. Every entry is judged as if it were the head
-(complete, any positive slot, whether the lookup after it can be paired),
-so release, port and pairing are single-bit selects by the head pointer.
+Release. Arrival is one lookup a cycle, so release must be able to run
+faster, or every cycle in which the head waits for an answer would be lost
+for good and the backlog would grow to whatever the credits allow, which is
+latency. Reassembly therefore releases the head and the lookup after it in
+the same cycle when both are complete. Their reorder slots are consecutive,
+so one is even and one odd. ``jl_prb`` takes a lookup on each lane's own
+port (``bf_prb0_*`` for even slots, ``bf_prb1_*`` for odd ones), and
+``jl_rob`` takes lookups with no positive length on two ports split the
+same way (``bf_rob0_*`` and ``bf_rob1_*``). Each lookup therefore has its
+own port whatever the other one does, and the pair leaves whenever both are
+complete. Every entry is judged
+as if it were the head (complete, any positive slot, and the same for the
+lookup that starts after its span), so the release, the ports and the pair
+are single-bit selects by the head pointer, and both possible next head
+pointers are summed before the pair is known.
 
 A lookup with no positive slot goes to ``jl_rob`` from the release
 register. A lookup with a positive slot takes one more stage: the release
-register holds its positive slots in rank order (six entries of eight),
-and the positive-length stage computes the ranks of its queried mask again
-and sets bit ``i`` of ``bf_prb_pos`` when length ``17 + i`` is queried and
-the slot of its rank is positive. Storing the ranks of every lookup instead
-would cost 288 bits an entry. A follower takes the positive lengths of the
-lookup released just before it, which is its leader, and goes to the same
-port; when the leader is still in the positive-length stage the follower
-takes the value that stage produces. A later pipeline stage returns
-``popcount(mask) - popcount(positive)`` probe-work credits for a lookup to
-``jl_prb`` and ``popcount(mask)`` for one to ``jl_rob``, as before. The two
-release ports carry different slots in a cycle, and ``jl_rob`` stores each
-result by slot, so a lookup sent to ``jl_rob`` may arrive a cycle before an
-older one sent to ``jl_prb``.
+register holds its positive slots in rank order (three entries of
+sixteen), and the positive-length stage of its port computes the ranks of
+its queried mask again and sets bit ``i`` of ``bf_prb*_pos`` when length
+``17 + i`` is queried and the slot of its rank is positive. Storing the
+ranks of every lookup instead would cost 288 bits an entry. A follower takes
+the positive lengths of the lookup released just before it, which is its
+leader, and goes to the other probe port or, with its leader, to
+``jl_rob``; when the leader is released in the same cycle or is still in
+its positive-length stage, the follower takes the value that stage
+produces. The release register cycle returns ``popcount(mask) -
+popcount(positive slots)`` probe-work credits for each lookup sent to
+``jl_prb`` and ``popcount(mask)`` for one sent to ``jl_rob`` (a follower
+uses its leader's positives), and the span of each released lookup as entry
+credits. With two releases and an arrival a cycle can return up to 144
+probe-work credits, more than ``bf_req_pcredit_ret`` carries (127), and the
+excess goes out in later cycles from a carry register wide enough for the
+whole pool. The release ports carry different slots
+in a cycle, and ``jl_rob`` stores each result by slot, so a lookup sent to
+``jl_rob`` may arrive a cycle before an older one sent to ``jl_prb``.
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -836,7 +1104,8 @@ queried mask and marks the lookup a follower when the masks are equal and
 non-zero and ``same`` covers every queried length. A follower issues no
 query, has no pending slot, and when it reaches the head of reassembly it
 is released with the positive set of the lookup released just before it,
-which is its leader. Followers chain: in a stream of identical lookups only
+which is its leader. The quiet flag and the previous queried mask reset to
+zero, so the first lookup after a reset never follows. Followers chain: in a stream of identical lookups only
 the first issues queries. The query statistic counts a follower's lengths
 as queries, answered by its leader's reads. Followers borrow filter
 answers only, and every lookup of the stream still probes the hash table.
@@ -881,70 +1150,98 @@ lookup and one lookup a cycle, each bank gets ``m / 32`` queries a cycle:
 0.5 or 48-length lookups at 0.33. A 48-length run can reach at most 0.67,
 where every bank is busy every cycle. In one cycle the 32 lane heads, spread
 over 32 banks, put three or more queries on 8% of the banks (Poisson with
-mean 1), and two ports a bank turn away 3.3 of 32 heads a cycle on average.
-A turned-away head only waits in its lane, so two ports a bank carry about
-29 queries a cycle, well above the mean.
+mean 1). With each port taking one head of its half of the lanes, each port
+sees a mean of 0.5 heads, and about 6.8 of 32 heads a cycle are turned away
+on average. A turned-away head only waits in its lane, so the banks take
+about 25 queries a cycle, still well above the mean.
 
-Lanes. The lanes hold the query credits, and every accepted lookup holds
-its whole reservation for the cycles until its surplus returns: the front
-end's four cycles, the pack register, and the two register stages of the
-return, about 7 cycles. At one lookup a cycle with 30% IPv6 that is
-about 7 x (0.7 x 16 + 0.3 x 48) = 180 credits, and an all-IPv6 stream needs
-7 x 48 = 336. Little's law adds the queries that wait in the lanes, the mean
-count times their wait of one to three cycles. Ten rows (320 credits, with
-48 kept free) carry the mixed stream with room, and an all-IPv6 stream of
-few lengths at about 0.8.
+Lanes and ring. The lanes hold the query credits, and every accepted
+lookup holds its whole reservation until its surplus returns, six cycles
+(see "Credits"). At one lookup a cycle with 30% IPv6 that is about 6 x
+(0.7 x 16 + 0.3 x 48) = 154 credits, and an all-IPv6 stream needs 6 x 48 =
+288. Little's law adds the queries that wait in the lanes and banks: the
+mean count times their wait, which grows quickly as the banks' load nears
+one query a cycle. The ring holds, by the same law, one to three entries a
+lookup for the same 7 cycles of reservation plus the lookup's time in the
+stage, about 10 cycles.
 
-Ring. Little's law: at one lookup a cycle with a mean span of about 2.3
-entries, and about 7 cycles from allocation to release plus the
-reservation of the front end (about 7 x 3.2 entries), the ring holds about
-40 entries in the mean. 64 entries leave headroom for a run of 48-length
-lookups (six entries each, at 0.5 lookups a cycle, about 10 cycles in the
-stage: 30 entries, plus 2 x 6 reserved).
+Release. Arrival is one lookup a cycle, so a release that runs at one
+lookup a cycle keeps every cycle in which the head is incomplete as backlog
+for good, and the backlog grows until the credits stop intake. The lookups
+then wait in the stage for as many cycles as the credits allow, which a
+median of 24 cycles for the whole block cannot take. Releasing up to two a
+cycle lets the backlog drain after each such cycle.
 
-A cycle model of this design (queues, ports, room lag, in-order release,
-both credit pools) was run before the RTL with a synthetic mix (70% IPv4
-with 4 to 12 lengths, 30% IPv6 with 18 to 42) and gave these rates.
+The route generator's public-shaped table gives a mean of 18.3 queried
+lengths per lookup, with 12% of lookups at none and 13% at 46
+(``dv/tests/cases/queried_lengths_public.txt``), so each bank gets 0.57
+queries a cycle at one lookup a cycle. A cycle model of this design
+(queues, ports, room lag, release, both credit pools, the front end's four
+cycles and the register stages of the credit returns) was run before the
+RTL on that distribution, with these results (lookups per cycle, and the
+model's median cycles from acceptance to release, which leaves out the
+release register and positive-length stage). The first three rows return
+lane credits without delay, the others with the three cycles of the RTL.
 
 .. list-table::
    :header-rows: 1
 
-   * - ports a bank, queue, lane rows, entries
-     - mixed
+   * - release a cycle, queue, lane rows, entries x slots, ports
+     - public-shaped
+     - median
      - 32-length run
      - 48-length run
-     - IPv6, 5 lengths
-   * - 2, 4, 8, 64
-     - 0.977
-     - 0.55
-     - 0.38
-     - 0.83
-   * - 2, 4, 12, 64
-     - 0.997
-     - 0.60
-     - 0.41
-     - 1.00
-   * - 2, 6, 10, 64
-     - 0.998
+   * - 1, 6, 10, 64 x 8, any lane
+     - 0.962
+     - 16
      - 0.68
      - 0.46
-     - 1.00
-   * - 4, 8, 12, 64
+   * - 1, 6, 16, 128 x 8, any lane
      - 0.998
-     - 0.74
-     - 0.50
-     - 1.00
+     - 23
+     - 0.70
+     - 0.48
+   * - 2, 6, 16, 128 x 8, any lane
+     - 0.999
+     - 13
+     - 0.70
+     - 0.48
+   * - 2, 6, 14, 64 x 16, lane parity
+     - 0.990
+     - 13
+     - 0.68
+     - 0.46
+   * - 2, 6, 16, 64 x 16, lane parity
+     - 0.996
+     - 13
+     - 0.68
+     - 0.46
+   * - 2, 6, 18, 64 x 16, lane parity
+     - 0.998
+     - 14
+     - 0.69
+     - 0.46
+   * - 2, 8, 14, 64 x 16, lane parity
+     - 0.996
+     - 13
+     - 0.72
+     - 0.48
 
-Four ports a bank gain little over two and would double the issue stage, so
-we take two ports, six-entry queues, ten lane rows and 64 entries.
+A release of one lookup a cycle needs large pools for the rate and then
+pays ten cycles of median latency for them. With two a cycle, sixteen
+slots an entry halve the record storage of the ring at no cost in rate.
+The lanes and bank queues hold every waiting query, at about 3.5 cells a
+stored bit in the lanes and 8 in the bank queues, so their sizes trade
+rate against the cell cap. We take two ports a bank by lane parity,
+six-entry queues, sixteen lane rows and 64 entries of sixteen slots.
 
 Latency
 ~~~~~~~
 
 An unloaded lookup takes 6 cycles from ``idx_bf_valid`` to
-``bf_prb_valid`` when no two of its queried words share a bank, and one
+``bf_prb0_valid`` or ``bf_prb1_valid`` when no two of its queried words share a bank, and one
 more cycle for each further query in one bank. A lookup whose queries all
-test negative reaches ``bf_rob_valid`` in 5, and one with no query in 2.
+test negative reaches ``bf_rob0_valid`` or ``bf_rob1_valid`` in 5, and one with no query in 2.
 
 .. list-table::
    :header-rows: 1
@@ -960,12 +1257,12 @@ test negative reaches ``bf_rob_valid`` in 5, and one with no query in 2.
    * - t+3
      - test, answer register
    * - t+4
-     - reassembly update and release, release register (``bf_rob_*`` out
+     - reassembly update and release, release register (``bf_rob0_*``, ``bf_rob1_*`` out
        of it at t+5)
    * - t+5
      - positive lengths, output register
    * - t+6
-     - ``bf_prb_valid``
+     - ``bf_prb0_valid`` or ``bf_prb1_valid``
 
 Against the previous design a lookup that probes pays one cycle, for the
 positive-length stage, and the pack register costs nothing, because it
@@ -979,11 +1276,11 @@ Full queues
 
    * - queue
      - when full
-   * - lanes (32 x 10)
+   * - lanes (32 x 16)
      - never overflow: ``jl_req`` admits a lookup only with 48 free query
        credits
    * - reassembly (64 entries)
-     - never overflows: ``jl_req`` admits a lookup only with 6 free entry
+     - never overflows: ``jl_req`` admits a lookup only with 3 free entry
        credits
    * - bank queue (6)
      - the lane head waits
@@ -1018,9 +1315,11 @@ Cell budget
 ~~~~~~~~~~~
 
 The filter stage must stay at 350,000 cells or fewer at full size
-(``BF_WORD_AW`` 12). The shares below were set before the RTL. The
-measured column is the synthesis of ``jl_bf`` alone at full size with the
-parts kept as units.
+(``BF_WORD_AW`` 12). The shares below were set before the RTL, from the
+measured cost of the previous design's parts (its input buffer took 3.7
+cells a stored bit, a four-entry bank 1,840 cells, a 48-way select of 53
+bits about 1,560 cells). The measured column is the synthesis of ``jl_bf``
+alone at full size with the parts kept as units.
 
 .. list-table::
    :header-rows: 1
@@ -1033,25 +1332,25 @@ parts kept as units.
      - ranks, 32 lanes x (48 + 16) sources x 53 bits, pack register of 64
        queries and the record
    * - lanes
-     - 60,000
-     - 32 x 10 x 62 bits, two writes and one read a lane, head positions
+     - 105,000
+     - 32 x 16 x 63 bits, two writes and one read a lane, oldest position
    * - issue
-     - 50,000
-     - 32 x 32 same-bank compares, 64 ports x 32 sources x 57 bits, staging
+     - 40,000
+     - order of 32 heads, 64 ports x 16 sources x 58 bits, staging
    * - banks (32)
-     - 85,000
-     - about 2,600 a bank: six-entry queue, age order, word compare, held
+     - 75,000
+     - about 2,350 a bank: six-entry queue, age order, word compare, held
        word, one tester
    * - reassembly
-     - 60,000
-     - 64 x 8 slots, 32 answer ports decoded onto 512 slots, lookup records,
-       release, positive-length stage
+     - 55,000
+     - 64 x 16 slots, 32 answer ports decoded onto 1,024 slots, 64 lookup
+       records, release of two, two positive-length stages
    * - parity and top
-     - 15,000
+     - 10,000
      - parity log and reports, credit sums, statistics, engine ports, 128
        RAM macros
    * - total
-     - 335,000
+     - 350,000
      -
 
 
@@ -1113,6 +1412,44 @@ Counter memory. Single-beat reads and writes, one ID. A read that matches
 an outstanding write waits for its response. Each beat a command changes is
 read and written once, even when several of the route's six filter bits
 share a word.
+
+Modules. ``jl_upd`` itself only connects the engine's steps, one module
+each. Most steps load their registers in particular states of the
+sequencer, so the state codes are kept in ``rtl/include/jl_upd_states.vh``
+and included where they are decoded. A register belongs to the step that
+loads it. For example ``upd_state_q`` is in ``jl_upd_seq``, while the fence
+snapshot ``upd_snap_q`` is in ``jl_upd_cmd`` beside the status word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``jl_upd_cmd``
+     - command intake and fields, the bad-command checks, the status word,
+       the statistics outputs and the fence snapshot
+   * - ``jl_upd_seq``
+     - the sequencer: outcome decisions, write order, the request flags of
+       the index, filter and bucket ports, initialisation, and the start and
+       end of background jobs
+   * - ``jl_upd_fix``
+     - choice of the next job, and the retry slot and mask of index repairs
+   * - ``jl_upd_loc``
+     - the key (the route, or a shorter length during the covering search)
+       and its hash in ``jl_upd_key``, the compare of both candidate buckets
+       in ``jl_upd_match``, the bucket, filter word and counter addresses,
+       the way to write and the covering route
+   * - ``jl_upd_reloc``
+     - the relocation search and its execution
+   * - ``jl_upd_beat``
+     - the counter memory reads and writes of a command or job, the beats
+       read, and the counter arithmetic in ``jl_upd_cnt``
+   * - ``jl_upd_mem``
+     - the AXI4 master of the counter memory, its read-after-write order,
+       the zeroing bursts of initialisation and the memory error records
+   * - ``jl_upd_port``
+     - the request fields of the index, filter and bucket ports, and the
+       hand-over of the bucket port to the relocation unit while it runs
 
 Index repair
 ------------
@@ -1286,7 +1623,7 @@ Latency and timing as built
 An unloaded lookup with one probe takes 14 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
 lookup adds 3 cycles. A lookup with no positive length spends one cycle in
-``jl_rob`` after ``bf_rob_valid`` and takes 10 cycles, or 7 when its index
+``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 10 cycles, or 7 when its index
 entry has no mask bit set. ``t_latency`` (``make test``) measured 14, 17 and
 20 cycles for one, two and three probes and 7 and 10 cycles without a probe,
 for both families. The probe and release rows are also checked cycle by
@@ -1380,12 +1717,12 @@ paths, and the lane's word register meets the clock by 125 ps. Its worst
 path (-184 ps) runs from a lane's op code register into the row write
 enable and address registers of the IPv6 RAM.
 
-The full-size synthesis (``make synth``) of the whole block gives 502,886
-cells (92,486 registers) and an area of 3.61 mm2 with the RAM macros. The
-synthesis tool's estimate of the layout (wires, clock tree and buffers)
-meets the 1,667 ps clock with 57 ps to spare. Its strict report, on ideal
-clocks with wires by fanout and no buffering, gives these worst slacks per
-unit at the slow corner.
+The full-size synthesis (``make synth``) of the whole block with the port
+budgets gives 501,076 cells (92,486 registers) and an area of 3.61 mm2 with
+the RAM macros. The synthesis tool's estimate of the layout (wires, clock
+tree and buffers) meets the 1,667 ps clock with 43 ps to spare. Its strict
+report, on ideal clocks with wires by fanout and no buffering, gives these
+worst slacks per unit at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -1395,45 +1732,48 @@ unit at the slow corner.
      - worst slack (ps)
      - path
    * - ``jl_req``
-     - 22,982
-     - +49
+     - 23,251
+     - +151
      -
    * - ``jl_idx``
-     - 14,120
-     - +117
+     - 14,160
+     - +3
      -
    * - ``jl_bf``
-     - 193,913
-     - -238
-     - the replay flag of ``jl_req`` through the pack logic to the store
-       enables and data of the filter input buffer
+     - 192,540
+     - -241
+     - the engine's write data (``upd_bf_wr_data``) to the pins of every
+       bank RAM, an unbuffered net, and -211 ps from the replay flag of
+       ``jl_req`` to the reassembly
    * - ``jl_prb``
-     - 147,838
-     - +6
+     - 147,061
+     - +59
      -
    * - ``jl_rob``
-     - 27,670
-     - +165
+     - 27,753
+     - +214
      -
    * - ``jl_upd``
-     - 61,080
-     - -94
-     - the issue count of the counter memory port to its read count
+     - 61,180
+     - +126
+     -
    * - ``jl_csr``
-     - 35,278
-     - +7
+     - 35,126
+     - +46
      -
 
-The cell counts exclude the RAM macros. The unit layouts (``make pnr``,
-reduced table sizes) settle both negative paths. ``jl_upd`` meets the clock
-at both corners once the flow has sized and buffered it. ``jl_bf`` does
-not: its inputs from ``jl_req`` and ``jl_idx`` (the replay flag, the index
-answer) run through the length mux, the rank prefix counts, the rank
-compares and the hash select of ``jl_bf_pack`` and the bypass of
-``jl_bf_buf`` in about 1,360 ps of cells after the port, against the
-1,167 ps that the port budget of 500 ps leaves. The layout misses by
-251 ps at WC on 11,918 endpoints, and by 41 ps on a second group from the
-bank answer tags to the reassembly release registers. The fix is a
+The cell counts include the RAM macros of the unit. The run before the
+port budgets (500 ps on every port) gave 502,886 cells, met the estimate by
+57 ps and missed in two units, ``jl_bf`` by 238 ps (the replay flag through
+the pack logic) and ``jl_upd`` by 94 ps (the issue count of the counter
+memory port to its read count). The layout of ``jl_upd`` met the clock at
+both corners. ``jl_bf`` does not: its inputs from ``jl_req`` and ``jl_idx``
+(the replay flag, the index answer) run through the length mux, the rank
+prefix counts, the rank compares and the hash select of ``jl_bf_pack`` and
+the bypass of ``jl_bf_buf`` in about 1,360 ps of cells after the port,
+against the 1,167 ps that the former port budget of 500 ps left. The layout
+misses by 251 ps at WC on 11,918 endpoints, and by 41 ps on a second group
+from the bank answer tags to the reassembly release registers. The fix is a
 register stage between the pack logic and the input buffer, which costs a
 cycle of latency and has not been made.
 
