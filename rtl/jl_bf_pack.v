@@ -1,6 +1,6 @@
-// Filter query packing. Each queried length of an arriving lookup gets its
-// rank, longest length first, and rank r becomes the query of lane
-// (w + r) mod 32, the lane's first query for r < 32 and its second for
+// Filter query packing. The queried lengths of an arriving lookup are
+// compacted into rank order, longest first, and rank r becomes the query of
+// lane (w + r) mod 32, the lane's first query for r < 32 and its second for
 // r >= 32, where w is the stream position after the lookup before. The pack
 // register holds the 64 queries with their reassembly tags and the record
 // that reassembly allocates. A lookup that repeats the one before it is a
@@ -24,19 +24,20 @@ module jl_bf_pack #(
     input wire [        4:0] in_short_len,
     input wire [       19:0] in_short_nh,
 
-    output reg               pk_valid_q,
-    output reg [       63:0] pk_query_valid_q,
-    output reg [(64*62)-1:0] pk_query_q,
-    output reg [  POS_W-1:0] pk_wpos_q,
-    output reg [  RA_AW-1:0] pk_entry_q,
-    output reg [        2:0] pk_span_q,
-    output reg [        5:0] pk_total_q,
-    output reg               pk_follow_q,
-    output reg [       47:0] pk_queried_q,
-    output reg [       98:0] pk_ctx_q,
-    output reg [        6:0] pk_pcredit_q,
-    output reg [        5:0] pk_qcredit_q,
-    output reg [        2:0] pk_ecredit_q
+    output reg                pk_valid_q,
+    output reg  [       63:0] pk_query_valid_q,
+    output wire [(64*63)-1:0] pk_query_q,
+    output reg  [  POS_W-1:0] pk_wpos_q,
+    output reg  [  RA_AW-1:0] pk_entry_q,
+    output reg  [        2:0] pk_span_q,
+    output reg  [        5:0] pk_total_q,
+    output reg                pk_follow_q,
+    output reg  [       47:0] pk_queried_q,
+    output reg  [       98:0] pk_ctx_q,
+    output reg  [       35:0] pk_group_above_q,
+    output reg  [        6:0] pk_pcredit_q,
+    output reg  [        5:0] pk_qcredit,
+    output reg  [        1:0] pk_ecredit
 );
 
   // the shared list holds every unit's constants
@@ -47,51 +48,75 @@ module jl_bf_pack #(
   localparam LANES = 32;
   localparam LANE_W = 5;
   localparam NQUERY = 2 * LANES;
+  localparam NSECOND = JL_NLONG - LANES;
   localparam RANK_W = 6;
+  localparam SHIFT_W = 6;
+  localparam STAGES = SHIFT_W / 2;
+  localparam TURNS = (LANE_W + 1) / 2;
+  localparam ABOVE_W = 36;
   localparam HW = JL_H_BF_W;
-  localparam TAG_W = 9;
-  localparam SLOT_W = 3;
+  localparam TAG_W = 10;
+  localparam SLOT_W = 4;
   localparam ENTRY_W = TAG_W - SLOT_W;
   localparam QUERY_W = TAG_W + HW;
   localparam [JL_NLONG-1:0] V4_LENGTHS = {{(JL_NLONG - JL_NLONG_V4) {1'b0}}, {JL_NLONG_V4{1'b1}}};
   localparam [5:0] V4_QUERIES = JL_NLONG_V4;
   localparam [5:0] V6_QUERIES = JL_NLONG;
-  localparam [2:0] V4_ENTRIES = 3'd2;
-  localparam [2:0] V6_ENTRIES = 3'd6;
-  localparam MAX_SPAN = 6;
+  localparam [1:0] V4_ENTRIES = 2'd1;
+  localparam [1:0] V6_ENTRIES = 2'd3;
+  localparam MAX_SPAN = 3;
 
-  integer                       i;
-  integer                       j;
+  integer                        i;
+  integer                        j;
 
-  reg     [       JL_NLONG-1:0] pk_prev_q;
-  reg     [          RA_AW-1:0] pk_next_entry_q;
+  reg     [  NQUERY*QUERY_W-1:0] pk_query_n_q;
+  reg     [        JL_NLONG-1:0] pk_prev_q;
+  reg     [           RA_AW-1:0] pk_next_entry_q;
 
-  reg     [       JL_NLONG-1:0] pk_lengths;
-  reg     [       JL_NLONG-1:0] pk_queried;
-  wire    [JL_NLONG*RANK_W-1:0] pk_rank_v6;
-  // only the ranks of the IPv4 lengths are taken from the IPv4 count
+  reg     [        JL_NLONG-1:0] pk_lengths;
+  reg     [        JL_NLONG-1:0] pk_queried;
+  wire    [          RANK_W-1:0] pk_count_v6;
+  wire    [          RANK_W-1:0] pk_count_v4;
+  wire    [         ABOVE_W-1:0] pk_above_v6;
+  wire    [         ABOVE_W-1:0] pk_above_v4;
+  // The per-length ranks of the two count units and the gap counts of the
+  // IPv4 lengths above 16 are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [JL_NLONG*RANK_W-1:0] pk_rank_v4;
+  wire    [ JL_NLONG*RANK_W-1:0] pk_rank_v6;
+  wire    [ JL_NLONG*RANK_W-1:0] pk_rank_v4;
+  wire    [          RANK_W-1:0] pk_gap_total_v6;
+  wire    [          RANK_W-1:0] pk_gap_total_v4;
+  wire    [         ABOVE_W-1:0] pk_gap_above_v6;
+  wire    [         ABOVE_W-1:0] pk_gap_above_v4;
+  wire    [ JL_NLONG*RANK_W-1:0] pk_gap_v4;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [         RANK_W-1:0] pk_count_v6;
-  wire    [         RANK_W-1:0] pk_count_v4;
-  reg     [JL_NLONG*RANK_W-1:0] pk_rank;
-  reg     [         RANK_W-1:0] pk_count;
-  reg     [         RANK_W-1:0] pk_total;
-  reg     [          RA_AW-1:0] pk_entry_next;
-  reg                           pk_follow;
-  reg     [                2:0] pk_span;
-  reg     [         RANK_W-1:0] pk_issued;
-  reg     [         RANK_W-1:0] pk_reserve;
+  wire    [ JL_NLONG*RANK_W-1:0] pk_gap_v6;
+  reg     [          RANK_W-1:0] pk_count;
+  reg     [          RANK_W-1:0] pk_total;
+  reg     [           RA_AW-1:0] pk_entry_next;
+  reg                            pk_follow;
+  reg     [                 1:0] pk_span;
+  reg     [          RANK_W-1:0] pk_issued;
+  reg     [          RANK_W-1:0] pk_reserve;
+  reg     [         ABOVE_W-1:0] pk_above;
 
-  reg     [   LANES*LANE_W-1:0] pk_target;
-  reg     [          RA_AW-1:0] pk_entry_at;
-  reg     [        ENTRY_W-1:0] pk_tag_entry;
-  reg                           pk_hit;
-  reg     [         NQUERY-1:0] pk_sel_valid;
-  reg     [      NQUERY*HW-1:0] pk_sel_hash;
-  reg     [   NQUERY*TAG_W-1:0] pk_sel_tag;
-  reg     [ NQUERY*QUERY_W-1:0] pk_query;
+  // compaction input, by position 47 - i for length i
+  reg     [        JL_NLONG-1:0] pk_in_valid;
+  reg     [     JL_NLONG*HW-1:0] pk_in_hash;
+  reg     [JL_NLONG*SHIFT_W-1:0] pk_in_shift;
+
+  // lane order
+  wire    [           LANES-1:0] pk_first_valid;
+  wire    [        LANES*HW-1:0] pk_first_hash;
+  wire    [           LANES-1:0] pk_second_valid;
+  wire    [        LANES*HW-1:0] pk_second_hash;
+
+  reg     [    LANES*LANE_W-1:0] pk_target;
+  reg     [           RA_AW-1:0] pk_entry_at;
+  reg     [         ENTRY_W-1:0] pk_tag_entry;
+  reg     [          NQUERY-1:0] pk_sel_valid;
+  reg     [    NQUERY*TAG_W-1:0] pk_sel_tag;
+  reg     [  NQUERY*QUERY_W-1:0] pk_query;
 
   // queried lengths: the family's mask bits, none for an uncorrectable entry
   always @* begin
@@ -99,28 +124,42 @@ module jl_bf_pack #(
     pk_queried = pk_lengths & {JL_NLONG{!in_uncorrectable}};
   end
 
-  // The ranks are taken on the mask as it arrives, once over all 48 lengths
-  // and once over the IPv4 lengths alone, and the family picks one at the
-  // end. The family and uncorrectable flags fan out to every length, so they
-  // are kept off the rank path and act only at this select, the valid bits
-  // and the totals.
-  jl_bf_rank u_rank (
+  // Counts and gaps are taken on the mask as it arrives, over all 48 lengths
+  // and over the IPv4 lengths alone, and the family picks one at the end. The
+  // family and uncorrectable flags fan out to every length, so they are kept
+  // off the count paths.
+  jl_bf_rank u_count (
       .queried(in_mask),
       .rank   (pk_rank_v6),
-      .total  (pk_count_v6)
+      .total  (pk_count_v6),
+      .above  (pk_above_v6)
   );
 
-  jl_bf_rank u_rank_v4 (
+  jl_bf_rank u_count_v4 (
       .queried(in_mask & V4_LENGTHS),
       .rank   (pk_rank_v4),
-      .total  (pk_count_v4)
+      .total  (pk_count_v4),
+      .above  (pk_above_v4)
+  );
+
+  // gap of a length: the lengths above it that are not queried
+  jl_bf_rank u_gap (
+      .queried(~in_mask),
+      .rank   (pk_gap_v6),
+      .total  (pk_gap_total_v6),
+      .above  (pk_gap_above_v6)
+  );
+
+  jl_bf_rank u_gap_v4 (
+      .queried(~in_mask & V4_LENGTHS),
+      .rank   (pk_gap_v4),
+      .total  (pk_gap_total_v4),
+      .above  (pk_gap_above_v4)
   );
 
   always @* begin
-    pk_rank = pk_rank_v6;
-    pk_rank[0+:JL_NLONG_V4*RANK_W] = in_family ? pk_rank_v6[0+:JL_NLONG_V4*RANK_W] :
-        pk_rank_v4[0+:JL_NLONG_V4*RANK_W];
     pk_count = in_family ? pk_count_v6 : pk_count_v4;
+    pk_above = in_family ? pk_above_v6 : pk_above_v4;
   end
 
   // follower: same non-empty lengths as the lookup before, same prefix at each of them
@@ -128,8 +167,8 @@ module jl_bf_pack #(
     pk_follow = in_valid && !in_uncorrectable && (pk_lengths != {JL_NLONG{1'b0}}) &&
         (pk_lengths == pk_prev_q) && ((pk_lengths & ~in_same) == {JL_NLONG{1'b0}});
     pk_total = in_uncorrectable ? {RANK_W{1'b0}} : pk_count;
-    pk_span = (pk_follow || pk_total == {RANK_W{1'b0}}) ? 3'd1 : pk_total[5:3] +
-        {2'b00, pk_total[2:0] != 3'd0};
+    pk_span = (pk_follow || pk_total == {RANK_W{1'b0}}) ? 2'd1 : pk_total[5:4] +
+        {1'b0, pk_total[3:0] != 4'd0};
     pk_issued = pk_follow ? {RANK_W{1'b0}} : pk_total;
     pk_reserve = in_family ? V6_QUERIES : V4_QUERIES;
   end
@@ -138,59 +177,168 @@ module jl_bf_pack #(
   always @* begin
     pk_entry_next = pk_next_entry_q;
     for (j = 1; j <= MAX_SPAN; j = j + 1) begin
-      if (pk_span == j[2:0]) begin
+      if (pk_span == j[1:0]) begin
         pk_entry_next = pk_next_entry_q + j[RA_AW-1:0];
       end
     end
   end
 
-  // Rank of each lane's query, (lane - w) mod 32, from the w register. The
-  // lane compare then needs no adder behind the rank logic.
+  // Credit surpluses of the arriving lookup, summed with the other returns
+  // and registered by the filter stage top.
+  always @* begin
+    pk_qcredit = in_valid ? pk_reserve - pk_issued : 6'd0;
+    pk_ecredit = in_valid ? (in_family ? V6_ENTRIES : V4_ENTRIES) - pk_span : 2'd0;
+  end
+
+  // Length i enters the compaction at position 47 - i with its gap as the
+  // shift. An IPv4 length also counts the 32 IPv6 lengths above it, so its
+  // shift is 32 plus its gap among the IPv4 lengths.
+  always @* begin
+    for (i = 0; i < JL_NLONG; i = i + 1) begin
+      pk_in_valid[JL_NLONG-1-i] = in_mask[i] && (in_family || i < JL_NLONG_V4);
+      pk_in_hash[(JL_NLONG-1-i)*HW+:HW] = in_hash[i*HW+:HW];
+      pk_in_shift[(JL_NLONG-1-i)*SHIFT_W+:SHIFT_W] = pk_gap_v6[i*RANK_W+:RANK_W];
+      if (i < JL_NLONG_V4 && !in_family) begin
+        pk_in_shift[(JL_NLONG-1-i)*SHIFT_W+:SHIFT_W] = {1'b1, pk_gap_v4[i*RANK_W+:RANK_W-1]};
+      end
+    end
+  end
+
+  // Compaction, two bits of the shift a stage. Stage s moves an entry down
+  // by c * 4^s, where c is digit s of its shift. The shifts never fall as
+  // the position rises and the low digits go first, so no two entries meet
+  // at a stage. The entry that sits at position x before stage s started at
+  // x + o, where o is its shift modulo 4^s, so the selects of every stage
+  // are decoded straight from the shifts and do not wait for the stage
+  // before.
+  wire [(STAGES+1)*JL_NLONG*HW-1:0] pk_cp_hash;
+  wire [JL_NLONG-1:0] pk_ranked_valid;
+  wire [JL_NLONG*HW-1:0] pk_ranked_hash;
+
+  assign pk_cp_hash[0+:JL_NLONG*HW] = pk_in_hash;
+
+  genvar gs;
+  genvar gp;
+  genvar gc;
+  genvar go;
+  generate
+    for (gs = 0; gs < STAGES; gs = gs + 1) begin : g_compact
+      localparam STEP = 1 << (2 * gs);
+      localparam [SHIFT_W-1:0] LOW = STEP - 1;
+      localparam IN_V = gs * JL_NLONG;
+      localparam OUT_V = (gs + 1) * JL_NLONG;
+      for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_pos
+        // a select whose source lies past the top entry stays zero
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [3:0] cp_take;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [4*HW-1:0] cp_hash;
+        for (gc = 0; gc < 4; gc = gc + 1) begin : g_from
+          localparam FROM = gp + gc * STEP;
+          if (FROM < JL_NLONG) begin : g_in
+            wire [STEP-1:0] cp_start;
+            for (go = 0; go < STEP; go = go + 1) begin : g_start
+              localparam START = FROM + go;
+              if (START < JL_NLONG) begin : g_entry
+                assign cp_start[go] = pk_in_valid[START] &&
+                    ((pk_in_shift[START*SHIFT_W+:SHIFT_W] & LOW) == go) &&
+                    (pk_in_shift[START*SHIFT_W+2*gs+:2] == gc);
+              end else begin : g_none
+                assign cp_start[go] = 1'b0;
+              end
+            end
+            assign cp_take[gc] = cp_start != {STEP{1'b0}};
+            assign cp_hash[gc*HW+:HW] = {HW{cp_take[gc]}} & pk_cp_hash[(IN_V+FROM)*HW+:HW];
+          end else begin : g_out
+            assign cp_take[gc] = 1'b0;
+            assign cp_hash[gc*HW+:HW] = {HW{1'b0}};
+          end
+        end
+        assign pk_cp_hash[(OUT_V+gp)*HW+:HW] = cp_hash[0+:HW] | cp_hash[HW+:HW] |
+            cp_hash[2*HW+:HW] | cp_hash[3*HW+:HW];
+        if (gs == STAGES - 1) begin : g_ranked
+          assign pk_ranked_valid[gp] = cp_take != 4'd0;
+        end
+      end
+    end
+  endgenerate
+
+  assign pk_ranked_hash = pk_cp_hash[STAGES*JL_NLONG*HW+:JL_NLONG*HW];
+
+  // Lane order. Ranks 0 to 31 and ranks 32 to 47 each turn by w, so rank r
+  // lands in lane (w + r) mod 32, two bits of w a stage. The turn amount is
+  // a register, so the turn only adds its mux depth after the compaction.
+  wire [(TURNS+1)*NQUERY-1:0] pk_tn_valid;
+  wire [(TURNS+1)*NQUERY*HW-1:0] pk_tn_hash;
+
+  assign pk_tn_valid[0+:NQUERY] = {
+    {(LANES - NSECOND) {1'b0}}, pk_ranked_valid[LANES+:NSECOND], pk_ranked_valid[0+:LANES]
+  };
+  assign pk_tn_hash[0+:NQUERY*HW] = {{((LANES - NSECOND) * HW) {1'b0}}, pk_ranked_hash};
+
+  generate
+    for (gs = 0; gs < TURNS; gs = gs + 1) begin : g_turn
+      localparam STEP = 1 << (2 * gs);
+      localparam IN_Q = gs * NQUERY;
+      localparam OUT_Q = (gs + 1) * NQUERY;
+      wire [3:0] tn_by;
+      for (gc = 0; gc < 4; gc = gc + 1) begin : g_by
+        if (2 * gs + 1 < LANE_W) begin : g_pair
+          assign tn_by[gc] = (pk_wpos_q[2*gs+:2] == gc);
+        end else begin : g_single
+          assign tn_by[gc] = ({1'b0, pk_wpos_q[2*gs]} == gc);
+        end
+      end
+      for (gp = 0; gp < NQUERY; gp = gp + 1) begin : g_query
+        wire [3:0] tn_valid;
+        wire [4*HW-1:0] tn_hash;
+        for (gc = 0; gc < 4; gc = gc + 1) begin : g_from
+          localparam FROM = (gp / LANES) * LANES + (gp % LANES + LANES - (gc * STEP) % LANES) % LANES;
+          assign tn_valid[gc] = tn_by[gc] && pk_tn_valid[IN_Q+FROM];
+          assign tn_hash[gc*HW+:HW] = {HW{tn_by[gc]}} & pk_tn_hash[(IN_Q+FROM)*HW+:HW];
+        end
+        assign pk_tn_valid[OUT_Q+gp] = tn_valid != 4'd0;
+        assign pk_tn_hash[(OUT_Q+gp)*HW+:HW] = tn_hash[0+:HW] | tn_hash[HW+:HW] |
+            tn_hash[2*HW+:HW] | tn_hash[3*HW+:HW];
+      end
+    end
+  endgenerate
+
+  assign pk_first_valid  = pk_tn_valid[TURNS*NQUERY+:LANES];
+  assign pk_first_hash   = pk_tn_hash[TURNS*NQUERY*HW+:LANES*HW];
+  assign pk_second_valid = pk_tn_valid[TURNS*NQUERY+LANES+:LANES];
+  assign pk_second_hash  = pk_tn_hash[(TURNS*NQUERY+LANES)*HW+:LANES*HW];
+
+  always @* begin
+    pk_sel_valid = {pk_second_valid, pk_first_valid} &
+        {NQUERY{in_valid && !in_uncorrectable && !pk_follow}};
+  end
+
+  // Tags: rank r goes to slot r mod 16 of entry e + r / 16. The rank of each
+  // lane's first query is (lane - w) mod 32, and its second query has rank
+  // 32 more, which only lanes with a first rank below 16 can have.
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
       pk_target[j*LANE_W+:LANE_W] = j[LANE_W-1:0] - pk_wpos_q[LANE_W-1:0];
     end
-  end
-
-  // lane select: first query among all 48 lengths, second among lengths 17 to 32
-  always @* begin
-    pk_sel_valid = {NQUERY{1'b0}};
-    pk_sel_hash  = {(NQUERY * HW) {1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
-      for (i = 0; i < JL_NLONG; i = i + 1) begin
-        pk_hit = pk_lengths[i] && !pk_rank[i*RANK_W+LANE_W] &&
-            (pk_rank[i*RANK_W+:LANE_W] == pk_target[j*LANE_W+:LANE_W]);
-        pk_sel_valid[j] = pk_sel_valid[j] || pk_hit;
-        pk_sel_hash[j*HW+:HW] = pk_sel_hash[j*HW+:HW] | ({HW{pk_hit}} & in_hash[i*HW+:HW]);
-      end
-      for (i = 0; i < JL_NLONG_V4; i = i + 1) begin
-        pk_hit = pk_lengths[i] && pk_rank[i*RANK_W+LANE_W] &&
-            (pk_rank[i*RANK_W+:LANE_W] == pk_target[j*LANE_W+:LANE_W]);
-        pk_sel_valid[LANES+j] = pk_sel_valid[LANES+j] || pk_hit;
-        pk_sel_hash[(LANES+j)*HW+:HW] = pk_sel_hash[(LANES+j)*HW+:HW] |
-            ({HW{pk_hit}} & in_hash[i*HW+:HW]);
-      end
-    end
-    pk_sel_valid = pk_sel_valid & {NQUERY{in_valid && !in_uncorrectable && !pk_follow}};
-  end
-
-  // tags: rank r goes to slot r mod 8 of entry e + r / 8
-  always @* begin
-    for (j = 0; j < LANES; j = j + 1) begin
-      pk_entry_at = pk_next_entry_q + {{(RA_AW - 2) {1'b0}}, pk_target[j*LANE_W+SLOT_W+:2]};
+      pk_entry_at = pk_next_entry_q + {{(RA_AW - 1) {1'b0}}, pk_target[j*LANE_W+SLOT_W]};
       pk_tag_entry = {ENTRY_W{1'b0}};
       pk_tag_entry[RA_AW-1:0] = pk_entry_at;
       pk_sel_tag[j*TAG_W+:TAG_W] = {pk_tag_entry, pk_target[j*LANE_W+:SLOT_W]};
-      pk_entry_at = pk_entry_at + {{(RA_AW - 3) {1'b0}}, 3'd4};
+      pk_entry_at = pk_next_entry_q + {{(RA_AW - 2) {1'b0}}, 2'd2};
       pk_tag_entry[RA_AW-1:0] = pk_entry_at;
       pk_sel_tag[(LANES+j)*TAG_W+:TAG_W] = {pk_tag_entry, pk_target[j*LANE_W+:SLOT_W]};
     end
-    for (j = 0; j < NQUERY; j = j + 1) begin
-      pk_query[j*QUERY_W+:QUERY_W] = {pk_sel_tag[j*TAG_W+:TAG_W], pk_sel_hash[j*HW+:HW]};
+    for (j = 0; j < LANES; j = j + 1) begin
+      pk_query[j*QUERY_W+:QUERY_W] = {pk_sel_tag[j*TAG_W+:TAG_W], pk_first_hash[j*HW+:HW]};
+      pk_query[(LANES+j)*QUERY_W+:QUERY_W] = {
+        pk_sel_tag[(LANES+j)*TAG_W+:TAG_W], pk_second_hash[j*HW+:HW]
+      };
     end
   end
 
-  // pack register control, stream position, entry pointer and credit surpluses
+  // pack register control, stream position, entry pointer and probe-work surplus
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pk_valid_q       <= 1'b0;
@@ -199,8 +347,6 @@ module jl_bf_pack #(
       pk_next_entry_q  <= {RA_AW{1'b0}};
       pk_prev_q        <= {JL_NLONG{1'b0}};
       pk_pcredit_q     <= 7'd0;
-      pk_qcredit_q     <= 6'd0;
-      pk_ecredit_q     <= 3'd0;
     end else begin
       pk_valid_q       <= in_valid;
       pk_query_valid_q <= pk_sel_valid;
@@ -209,24 +355,25 @@ module jl_bf_pack #(
         pk_next_entry_q <= pk_entry_next;
         pk_prev_q       <= pk_queried;
         pk_pcredit_q    <= {1'b0, pk_reserve - pk_total};
-        pk_qcredit_q    <= pk_reserve - pk_issued;
-        pk_ecredit_q    <= (in_family ? V6_ENTRIES : V4_ENTRIES) - pk_span;
       end else begin
         pk_pcredit_q <= 7'd0;
-        pk_qcredit_q <= 6'd0;
-        pk_ecredit_q <= 3'd0;
       end
     end
   end
 
-  // pack register data, loaded every cycle and read only with pk_valid_q
+  // Pack register data, loaded every cycle and read only with pk_valid_q.
+  // The queries are kept inverted, so that each flop's inverted output
+  // drives the lanes without an inverter, one cell less a bit.
+  assign pk_query_q = ~pk_query_n_q;
+
   always @(posedge clk) begin
-    pk_query_q <= pk_query;
+    pk_query_n_q <= ~pk_query;
     pk_entry_q <= pk_next_entry_q;
-    pk_span_q <= pk_span;
+    pk_span_q <= {1'b0, pk_span};
     pk_total_q <= pk_total;
     pk_follow_q <= pk_follow;
     pk_queried_q <= pk_queried;
+    pk_group_above_q <= in_uncorrectable ? {ABOVE_W{1'b0}} : pk_above;
     pk_ctx_q <= {
       in_uncorrectable, in_short_nh, in_short_len, in_short_valid, in_prefix, in_family, in_slot
     };
