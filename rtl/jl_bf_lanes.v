@@ -2,9 +2,10 @@
 // in order, takes up to two of them a cycle from the pack register and
 // offers its oldest as head, or the pack register query directly when it is
 // empty. The oldest unissued position of the stream is found from the number
-// of queries each lane holds, and its advance is returned as query credits.
+// of queries each lane holds, and its advance is returned as query credits
+// in the same cycle.
 module jl_bf_lanes #(
-    parameter ROWS  = 10,
+    parameter ROWS  = 16,
     parameter POS_W = 10
 ) (
     input wire clk,
@@ -16,25 +17,26 @@ module jl_bf_lanes #(
     input wire               in_load,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [       63:0] in_valid,
-    input wire [(64*62)-1:0] in_query,
+    input wire [(64*63)-1:0] in_query,
     input wire [  POS_W-1:0] in_wpos,
 
     output wire [       31:0] head_valid,
-    output wire [(32*62)-1:0] head_query,
+    output wire [(32*63)-1:0] head_query,
     input  wire [       31:0] head_pop,
 
     output reg  [       4:0] oldest_lane_q,
-    output reg  [       8:0] qcredit_ret_q,
-    output wire [(32*4)-1:0] lane_count
+    output reg  [       8:0] qcredit_ret,
+    output wire [(32*5)-1:0] lane_count
 );
 
   localparam LANES = 32;
   localparam LANE_W = 5;
-  localparam QUERY_W = 62;
-  localparam CNT_W = 4;
+  localparam QUERY_W = 63;
+  localparam CNT_W = 5;
   localparam HIGH_W = POS_W - LANE_W;
 
   integer                   l;
+  integer                   n;
   integer                   m;
 
   // per-lane state, read by the oldest-position logic
@@ -45,16 +47,22 @@ module jl_bf_lanes #(
   // oldest position
   reg     [     HIGH_W-1:0] ln_oldest_high_q;
   reg     [LANES*CNT_W-1:0] ln_held;
+  reg     [ LANES*ROWS-1:0] ln_at_least;
+  reg     [       ROWS-1:0] ln_most;
+  reg     [       ROWS-1:0] ln_most_edge;
+  reg     [      CNT_W-1:0] ln_most_count;
+  reg     [      LANES-1:0] ln_top;
   reg     [      LANES-1:0] ln_from_w;
-  reg     [LANES*LANES-1:0] ln_beats;
-  reg     [      LANES-1:0] ln_win;
-  reg     [      POS_W-1:0] ln_head_pos;
-  reg     [LANES*POS_W-1:0] ln_pos;
-  reg     [LANES*POS_W-1:0] ln_advance;
+  reg     [      LANES-1:0] ln_top_high;
+  reg     [      LANES-1:0] ln_top_low;
+  reg     [     LANE_W-1:0] ln_win_high;
+  reg     [     LANE_W-1:0] ln_win_low;
+  reg                       ln_wrap;
   reg     [      POS_W-1:0] ln_oldest;
-  reg     [      POS_W-1:0] ln_oldest_next;
-  reg     [      POS_W-1:0] ln_advance_next;
-  reg                       ln_before;
+  // the advance never exceeds 32
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [      POS_W-1:0] ln_advance;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ln_first   = in_valid[0+:LANES];
   assign ln_second  = in_valid[LANES+:LANES];
@@ -69,7 +77,7 @@ module jl_bf_lanes #(
       reg  [       CNT_W-1:0] ln_count_q;
       reg                     ln_empty_q;
       reg  [       CNT_W-1:0] ln_count_in;
-      reg  [     QUERY_W-1:0] ln_stored;
+      reg  [     QUERY_W-1:0] ln_head;
       reg  [        ROWS-1:0] ln_wr_first;
       reg  [        ROWS-1:0] ln_wr_second;
       wire [     QUERY_W-1:0] ln_query_first;
@@ -78,16 +86,17 @@ module jl_bf_lanes #(
       assign ln_query_first  = in_query[gl*QUERY_W+:QUERY_W];
       assign ln_query_second = in_query[(LANES+gl)*QUERY_W+:QUERY_W];
 
-      // head: the row at the read pointer, or the pack register query of an empty lane
+      // Head: the row at the read pointer, or the pack register query of an
+      // empty lane, as one AND-OR over seventeen sources.
       always @* begin
-        ln_stored = {QUERY_W{1'b0}};
+        ln_head = {QUERY_W{ln_empty_q}} & ln_query_first;
         for (m = 0; m < ROWS; m = m + 1) begin
-          ln_stored = ln_stored | ({QUERY_W{ln_rd_q[m]}} & ln_row_q[m*QUERY_W+:QUERY_W]);
+          ln_head = ln_head | ({QUERY_W{ln_rd_q[m] && !ln_empty_q}} & ln_row_q[m*QUERY_W+:QUERY_W]);
         end
       end
 
       assign head_valid[gl] = !ln_empty_q || ln_first[gl];
-      assign head_query[gl*QUERY_W+:QUERY_W] = ln_empty_q ? ln_query_first : ln_stored;
+      assign head_query[gl*QUERY_W+:QUERY_W] = ln_head;
       assign ln_count[gl*CNT_W+:CNT_W] = ln_count_q;
 
       // Every query is written, also one that an empty lane issues in the
@@ -144,54 +153,68 @@ module jl_bf_lanes #(
   // Oldest position. Lane l holds n queries, counting the pack register, at
   // positions N - 32n to N - 32, where N is the first position at or after
   // the write position w that falls in lane l. The oldest query is therefore
-  // in the lane that holds the most, and among those in the first lane from
-  // lane w mod 32 upward, which orders the lanes without comparing positions.
+  // in a lane that holds the most, and among those in the first lane from
+  // lane w mod 32 upward. The most held is found as a thermometer code, the
+  // OR over the lanes of each lane's "holds at least n".
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
       ln_held[l*CNT_W+:CNT_W] = ln_count[l*CNT_W+:CNT_W] +
           {{(CNT_W - 1) {1'b0}}, ln_first[l]} + {{(CNT_W - 1) {1'b0}}, ln_second[l]};
+      for (n = 0; n < ROWS; n = n + 1) begin
+        ln_at_least[l*ROWS+n] = (ln_held[l*CNT_W+:CNT_W] > n[CNT_W-1:0]);
+      end
       ln_from_w[l] = (l[LANE_W-1:0] >= in_wpos[LANE_W-1:0]);
     end
-    ln_beats = {(LANES * LANES) {1'b1}};
+    ln_most = {ROWS{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
-      for (m = l + 1; m < LANES; m = m + 1) begin
-        ln_before = ln_from_w[l] || !ln_from_w[m];
-        ln_beats[l*LANES+m] = (ln_held[l*CNT_W+:CNT_W] > ln_held[m*CNT_W+:CNT_W]) ||
-            ((ln_held[l*CNT_W+:CNT_W] == ln_held[m*CNT_W+:CNT_W]) && ln_before);
-        ln_beats[m*LANES+l] = !ln_beats[l*LANES+m];
+      ln_most = ln_most | ln_at_least[l*ROWS+:ROWS];
+    end
+    ln_most_edge  = ln_most & ~{1'b0, ln_most[ROWS-1:1]};
+    ln_most_count = {CNT_W{1'b0}};
+    for (n = 0; n < ROWS; n = n + 1) begin
+      if (ln_most_edge[n]) begin
+        ln_most_count = ln_most_count | (n[CNT_W-1:0] + 1'b1);
       end
     end
     for (l = 0; l < LANES; l = l + 1) begin
-      ln_win[l] = &ln_beats[l*LANES+:LANES];
+      ln_top[l] = (ln_most & ~ln_at_least[l*ROWS+:ROWS]) == {ROWS{1'b0}};
     end
   end
 
-  // head position and advance of every lane, selected by the winner
+  // first lane of the most from lane w mod 32 upward, wrapping at 31
   always @* begin
-    ln_oldest = {ln_oldest_high_q, oldest_lane_q};
-    ln_oldest_next = {POS_W{1'b0}};
-    ln_advance_next = {POS_W{1'b0}};
-    for (l = 0; l < LANES; l = l + 1) begin
-      ln_head_pos[LANE_W-1:0] = l[LANE_W-1:0];
-      ln_head_pos[POS_W-1:LANE_W] = in_wpos[POS_W-1:LANE_W] +
-          {{(HIGH_W - 1) {1'b0}}, !ln_from_w[l]} -
-          {{(HIGH_W - CNT_W) {1'b0}}, ln_held[l*CNT_W+:CNT_W]};
-      ln_pos[l*POS_W+:POS_W] = ln_head_pos;
-      ln_advance[l*POS_W+:POS_W] = ln_head_pos - ln_oldest;
-      ln_oldest_next = ln_oldest_next | ({POS_W{ln_win[l]}} & ln_pos[l*POS_W+:POS_W]);
-      ln_advance_next = ln_advance_next | ({POS_W{ln_win[l]}} & ln_advance[l*POS_W+:POS_W]);
+    ln_top_high = ln_top & ln_from_w;
+    ln_top_low  = ln_top & ~ln_from_w;
+    ln_win_high = {LANE_W{1'b0}};
+    ln_win_low  = {LANE_W{1'b0}};
+    for (l = LANES - 1; l >= 0; l = l - 1) begin
+      if (ln_top_high[l]) begin
+        ln_win_high = l[LANE_W-1:0];
+      end
+      if (ln_top_low[l]) begin
+        ln_win_low = l[LANE_W-1:0];
+      end
     end
+    ln_wrap = (ln_top_high == {LANES{1'b0}});
+    ln_oldest[LANE_W-1:0] = ln_wrap ? ln_win_low : ln_win_high;
+    ln_oldest[POS_W-1:LANE_W] = in_wpos[POS_W-1:LANE_W] + {{(HIGH_W - 1) {1'b0}}, ln_wrap} -
+        ln_most_count[HIGH_W-1:0];
+  end
+
+  // The oldest position moves at most 32 a cycle, one pop a lane, and the
+  // credit return is its advance.
+  always @* begin
+    ln_advance  = ln_oldest - {ln_oldest_high_q, oldest_lane_q};
+    qcredit_ret = ln_advance[8:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ln_oldest_high_q <= {HIGH_W{1'b0}};
       oldest_lane_q    <= {LANE_W{1'b0}};
-      qcredit_ret_q    <= 9'd0;
     end else begin
-      ln_oldest_high_q <= ln_oldest_next[POS_W-1:LANE_W];
-      oldest_lane_q    <= ln_oldest_next[LANE_W-1:0];
-      qcredit_ret_q    <= ln_advance_next[8:0];
+      ln_oldest_high_q <= ln_oldest[POS_W-1:LANE_W];
+      oldest_lane_q    <= ln_oldest[LANE_W-1:0];
     end
   end
 
