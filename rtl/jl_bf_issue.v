@@ -1,21 +1,21 @@
 // Filter query issue. The 32 lane heads are ordered from the lane of the
-// oldest query upward, and a head's rank is the number of valid heads ahead
-// of it that go to the same bank, saturated at two. Rank 0 takes port 0 of
-// its bank when the bank has room for one query, rank 1 takes port 1 when
-// it has room for two, and the ports are registered for the banks. Bank room
-// is kept here as a count per bank.
+// oldest query upward, and port p of each bank takes the first head in that
+// order among the lanes of parity p that go to the bank. Both ports issue
+// when the bank has room for two, and with room for one only the port whose
+// head comes first. The ports are registered for the banks, and bank room is
+// kept here as a count per bank.
 module jl_bf_issue #(
     parameter BF_WORD_AW = 12,
-    parameter TAG_W = 9,
+    parameter TAG_W = 10,
     parameter QDEPTH = 6
 ) (
     input wire clk,
     input wire rst_n,
 
-    input  wire [       31:0] head_valid,
-    input  wire [(32*62)-1:0] head_query,
-    input  wire [        4:0] oldest_lane,
-    output wire [       31:0] head_pop,
+    input  wire [               31:0] head_valid,
+    input  wire [(32*(53+TAG_W))-1:0] head_query,
+    input  wire [                4:0] oldest_lane,
+    output wire [               31:0] head_pop,
 
     input wire [31:0] bank_freed,
 
@@ -33,7 +33,7 @@ module jl_bf_issue #(
 
   localparam LANES = 32;
   localparam LANE_W = 5;
-  localparam QUERY_W = 62;
+  localparam QUERY_W = JL_H_BF_W + TAG_W;
   localparam TAG_LSB = JL_H_BF_W;
   localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
   localparam NPORT = 2 * JL_BF_BANKS;
@@ -43,22 +43,17 @@ module jl_bf_issue #(
   integer                           b;
   integer                           l;
   integer                           m;
-  integer                           v;
+  integer                           p;
 
   reg     [JL_BF_BANKS*SPACE_W-1:0] is_space_q;
 
-  // order and ranks
+  // order
   reg     [ LANES*JL_BF_BANK_W-1:0] is_bank;
   reg     [  LANES*JL_BF_BANKS-1:0] is_bank_hot;
   reg     [              LANES-1:0] is_from_oldest;
-  reg     [        LANES*LANES-1:0] is_same;
   reg     [        LANES*LANES-1:0] is_ahead;
-  reg     [              LANES-1:0] is_any;
-  reg     [              LANES-1:0] is_two;
-  reg     [              LANES-1:0] is_any_lvl;
-  reg     [              LANES-1:0] is_two_lvl;
-  reg     [              LANES-1:0] is_rank0;
-  reg     [              LANES-1:0] is_rank1;
+  reg     [              LANES-1:0] is_first_own;
+  reg     [              LANES-1:0] is_first_all;
 
   // room and grants
   reg     [        JL_BF_BANKS-1:0] is_room1;
@@ -90,41 +85,31 @@ module jl_bf_issue #(
   end
 
   // Lane m is ahead of lane l when it comes first counting upward from the
-  // oldest lane, and a head of the same bank there raises l's rank.
+  // oldest lane and holds a valid head of the same bank. A head is first of
+  // its port with none of its own parity ahead, and first at its bank with
+  // none ahead at all.
   always @* begin
-    is_same  = {(LANES * LANES) {1'b0}};
     is_ahead = {(LANES * LANES) {1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
       for (m = l + 1; m < LANES; m = m + 1) begin
-        is_same[l*LANES+m] = (is_bank[l*JL_BF_BANK_W+:JL_BF_BANK_W] ==
-                              is_bank[m*JL_BF_BANK_W+:JL_BF_BANK_W]);
-        is_same[m*LANES+l] = is_same[l*LANES+m];
-        is_ahead[l*LANES+m] = is_same[l*LANES+m] && head_valid[m] &&
-            (is_from_oldest[m] && !is_from_oldest[l]);
-        is_ahead[m*LANES+l] = is_same[l*LANES+m] && head_valid[l] &&
-            (is_from_oldest[l] || !is_from_oldest[m]);
-      end
-    end
-  end
-
-  // Saturating count of the heads ahead, as a tree of (one or more, two or
-  // more) pairs, because a chain over 31 lanes would not fit the cycle.
-  always @* begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      is_any_lvl = is_ahead[l*LANES+:LANES];
-      is_two_lvl = {LANES{1'b0}};
-      for (v = LANES / 2; v >= 1; v = v / 2) begin
-        for (m = 0; m < v; m = m + 1) begin
-          is_two_lvl[m] = is_two_lvl[2*m] || is_two_lvl[2*m+1] ||
-              (is_any_lvl[2*m] && is_any_lvl[2*m+1]);
-          is_any_lvl[m] = is_any_lvl[2*m] || is_any_lvl[2*m+1];
+        if (is_bank[l*JL_BF_BANK_W+:JL_BF_BANK_W] == is_bank[m*JL_BF_BANK_W+:JL_BF_BANK_W]) begin
+          is_ahead[l*LANES+m] = head_valid[m] && is_from_oldest[m] && !is_from_oldest[l];
+          is_ahead[m*LANES+l] = head_valid[l] && (is_from_oldest[l] || !is_from_oldest[m]);
         end
       end
-      is_any[l] = is_any_lvl[0];
-      is_two[l] = is_two_lvl[0];
     end
-    is_rank0 = head_valid & ~is_any;
-    is_rank1 = head_valid & is_any & ~is_two;
+    for (l = 0; l < LANES; l = l + 1) begin
+      is_first_own[l] = head_valid[l];
+      is_first_all[l] = head_valid[l];
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (is_ahead[l*LANES+m]) begin
+          is_first_all[l] = 1'b0;
+          if (m % 2 == l % 2) begin
+            is_first_own[l] = 1'b0;
+          end
+        end
+      end
+    end
   end
 
   // bank room and grants
@@ -134,34 +119,37 @@ module jl_bf_issue #(
       is_room2[b] = (is_space_q[b*SPACE_W+1+:SPACE_W-1] != {(SPACE_W - 1) {1'b0}});
     end
     for (l = 0; l < LANES; l = l + 1) begin
-      is_go[l] = (is_rank0[l] && ((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room1) != 0)) ||
-          (is_rank1[l] && ((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room2) != 0));
+      is_go[l] = is_first_own[l] &&
+          (((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room2) != {JL_BF_BANKS{1'b0}}) ||
+           (is_first_all[l] &&
+            ((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room1) != {JL_BF_BANKS{1'b0}})));
     end
   end
 
-  // Ports. The lane select leaves out the room, which gates only the valid
-  // bit of each port, so the data select starts as soon as the ranks are known.
+  // Ports, port p of bank b at 2b + p, each from the 16 lanes of parity p.
+  // The lane select leaves out the room, which gates only the valid bit of
+  // each port, so the data select starts as soon as the order is known.
   always @* begin
+    is_sel = {(NPORT * LANES) {1'b0}};
+    is_stg_valid = {NPORT{1'b0}};
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
-        is_sel[(2*b)*LANES+l]   = is_bank_hot[l*JL_BF_BANKS+b] && is_rank0[l];
-        is_sel[(2*b+1)*LANES+l] = is_bank_hot[l*JL_BF_BANKS+b] && is_rank1[l];
+        is_sel[(2*b+l%2)*LANES+l] = is_bank_hot[l*JL_BF_BANKS+b] && is_first_own[l];
+        is_stg_valid[2*b+l%2] = is_stg_valid[2*b+l%2] || (is_bank_hot[l*JL_BF_BANKS+b] && is_go[l]);
       end
-      is_stg_valid[2*b]   = is_room1[b] && (is_sel[(2*b)*LANES+:LANES] != {LANES{1'b0}});
-      is_stg_valid[2*b+1] = is_room2[b] && (is_sel[(2*b+1)*LANES+:LANES] != {LANES{1'b0}});
     end
     is_stg_word = {(NPORT * BF_WORD_AW) {1'b0}};
     is_stg_bits = {(NPORT * BITS_W) {1'b0}};
     is_stg_tag  = {(NPORT * TAG_W) {1'b0}};
-    for (b = 0; b < NPORT; b = b + 1) begin
-      for (l = 0; l < LANES; l = l + 1) begin
-        is_stg_word[b*BF_WORD_AW+:BF_WORD_AW] = is_stg_word[b*BF_WORD_AW+:BF_WORD_AW] |
-            ({BF_WORD_AW{is_sel[b*LANES+l]}} &
+    for (p = 0; p < NPORT; p = p + 1) begin
+      for (l = p % 2; l < LANES; l = l + 2) begin
+        is_stg_word[p*BF_WORD_AW+:BF_WORD_AW] = is_stg_word[p*BF_WORD_AW+:BF_WORD_AW] |
+            ({BF_WORD_AW{is_sel[p*LANES+l]}} &
              head_query[l*QUERY_W+JL_H_BF_WORD_LSB+:BF_WORD_AW]);
-        is_stg_bits[b*BITS_W+:BITS_W] = is_stg_bits[b*BITS_W+:BITS_W] |
-            ({BITS_W{is_sel[b*LANES+l]}} & head_query[l*QUERY_W+JL_H_BF_BIT_LSB+:BITS_W]);
-        is_stg_tag[b*TAG_W+:TAG_W] = is_stg_tag[b*TAG_W+:TAG_W] |
-            ({TAG_W{is_sel[b*LANES+l]}} & head_query[l*QUERY_W+TAG_LSB+:TAG_W]);
+        is_stg_bits[p*BITS_W+:BITS_W] = is_stg_bits[p*BITS_W+:BITS_W] |
+            ({BITS_W{is_sel[p*LANES+l]}} & head_query[l*QUERY_W+JL_H_BF_BIT_LSB+:BITS_W]);
+        is_stg_tag[p*TAG_W+:TAG_W] = is_stg_tag[p*TAG_W+:TAG_W] |
+            ({TAG_W{is_sel[p*LANES+l]}} & head_query[l*QUERY_W+TAG_LSB+:TAG_W]);
       end
     end
   end
@@ -172,9 +160,9 @@ module jl_bf_issue #(
   always @* begin
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
       is_room_kept = is_space_q[b*SPACE_W+:SPACE_W] + {{(SPACE_W - 1) {1'b0}}, bank_freed[b]};
-      if (is_stg_valid[2*b+1]) begin
+      if (is_stg_valid[2*b] && is_stg_valid[2*b+1]) begin
         is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept - 3'd2;
-      end else if (is_stg_valid[2*b]) begin
+      end else if (is_stg_valid[2*b] || is_stg_valid[2*b+1]) begin
         is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept - 3'd1;
       end else begin
         is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept;
