@@ -5,11 +5,12 @@ module tb;
   localparam AW = 12;
   localparam RA_AW = 6;
   localparam POS_W = 10;
-  localparam ROWS = 10;
+  localparam ROWS = 16;
   localparam QDEPTH = 6;
   localparam NL = 48;
   localparam HW = 53;
-  localparam QW = 62;
+  localparam TW = 10;
+  localparam QW = HW + TW;
   localparam NB = 32;
   localparam ENTRIES = 1 << RA_AW;
   localparam QCREDITS = NB * ROWS;
@@ -46,22 +47,23 @@ module tb;
   wire              pk_follow_q;
   wire  [     47:0] pk_queried_q;
   wire  [     98:0] pk_ctx_q;
+  wire  [     35:0] pk_group_above_q;
   wire  [      6:0] pk_pcredit_q;
-  wire  [      5:0] pk_qcredit_q;
-  wire  [      2:0] pk_ecredit_q;
+  wire  [      5:0] pk_qcredit;
+  wire  [      1:0] pk_ecredit;
 
   // lanes and issue
   wire  [     31:0] head_valid;
   wire  [32*QW-1:0] head_query;
   wire  [     31:0] head_pop;
   wire  [      4:0] oldest_lane_q;
-  wire  [      8:0] qcredit_ret_q;
-  wire  [ 32*4-1:0] lane_count;
+  wire  [      8:0] qcredit_ret;
+  wire  [ 32*5-1:0] lane_count;
   logic [     31:0] bank_freed = '0;
   wire  [     63:0] stg_valid_q;
   wire  [64*AW-1:0] stg_word_q;
   wire  [64*36-1:0] stg_bits_q;
-  wire  [ 64*9-1:0] stg_tag_q;
+  wire  [64*TW-1:0] stg_tag_q;
   wire  [ 32*3-1:0] space;
 
   jl_bf_pack #(
@@ -91,9 +93,10 @@ module tb;
       .pk_follow_q     (pk_follow_q),
       .pk_queried_q    (pk_queried_q),
       .pk_ctx_q        (pk_ctx_q),
+      .pk_group_above_q(pk_group_above_q),
       .pk_pcredit_q    (pk_pcredit_q),
-      .pk_qcredit_q    (pk_qcredit_q),
-      .pk_ecredit_q    (pk_ecredit_q)
+      .pk_qcredit      (pk_qcredit),
+      .pk_ecredit      (pk_ecredit)
   );
 
   jl_bf_lanes #(
@@ -110,13 +113,13 @@ module tb;
       .head_query   (head_query),
       .head_pop     (head_pop),
       .oldest_lane_q(oldest_lane_q),
-      .qcredit_ret_q(qcredit_ret_q),
+      .qcredit_ret  (qcredit_ret),
       .lane_count   (lane_count)
   );
 
   jl_bf_issue #(
       .BF_WORD_AW(AW),
-      .TAG_W     (9),
+      .TAG_W     (TW),
       .QDEPTH    (QDEPTH)
   ) u_issue (
       .clk        (clk),
@@ -203,6 +206,7 @@ module tb;
   // staging, banks and release
   query_t popped_prev[int];
   int popped_prev_bank[int];
+  int popped_prev_lane[int];
   int bank_q[NB][$];
   int bank_stall[NB];
   int open_queries[int];
@@ -307,12 +311,54 @@ module tb;
     return lk;
   endfunction
 
+  function automatic bit follows(lookup_t lk);
+    bit [NL-1:0] q = queried_of(lk);
+    return (q != '0) && (q == prev_queried) && ((q & ~lk.same) == '0);
+  endfunction
+
+  function automatic int span_of_lookup(lookup_t lk, bit follow);
+    int k = count_of(queried_of(lk));
+    return (follow || k == 0) ? 1 : (k + 15) / 16;
+  endfunction
+
+  // queried lengths in the groups of eight above each group
+  function automatic bit [35:0] group_above_of(bit [NL-1:0] q);
+    bit [35:0] above = '0;
+    for (int g = 0; g < 6; g++) above[g*6+:6] = 6'(count_of(q >> (8 * (g + 1))));
+    return above;
+  endfunction
+
+  // the surpluses of the lookup in its arrival cycle, after the lookup before has been taken
+  task automatic check_arrival();
+    if (in_valid && pack_wait.size() == 0) begin
+      fail("lookup at the pack input that was never driven");
+    end else if (in_valid) begin
+      automatic lookup_t lk = pack_wait[0];
+      automatic bit follow = follows(lk);
+      automatic int span = span_of_lookup(lk, follow);
+      automatic int issued = follow ? 0 : count_of(queried_of(lk));
+      automatic int reserve = lk.family ? 48 : 16;
+      if (pk_qcredit != 6'(reserve - issued) || pk_ecredit != 2'((lk.family ? 3 : 1) - span)) begin
+        fail($sformatf(
+             "lookup %0d: query and entry surpluses %0d %0d, expected %0d %0d",
+             lk.id,
+             pk_qcredit,
+             pk_ecredit,
+             reserve - issued,
+             (lk.family ? 3 : 1) - span
+             ));
+      end
+    end else if (pk_qcredit != '0 || pk_ecredit != '0) begin
+      fail("query or entry surplus without a lookup");
+    end
+  endtask
+
   // the pack register against the model, and the queries it adds to the stream
   task automatic take_pack(lookup_t lk);
     bit [NL-1:0] q = queried_of(lk);
     int k = count_of(q);
-    bit follow = (q != '0) && (q == prev_queried) && ((q & ~lk.same) == '0);
-    int span = (follow || k == 0) ? 1 : (k + 7) / 8;
+    bit follow = follows(lk);
+    int span = span_of_lookup(lk, follow);
     int issued = follow ? 0 : k;
     int reserve = lk.family ? 48 : 16;
     bit [98:0] ctx = {
@@ -325,7 +371,9 @@ module tb;
     if (lk.unc) unc_seen++;
     if (pk_total_q != 6'(k) || pk_span_q != 3'(span) || pk_follow_q != follow ||
         pk_queried_q != q || pk_ctx_q != ctx || pk_entry_q != RA_AW'(entry_model) ||
-        pk_wpos_q != POS_W'(w_model + issued)) begin
+        pk_wpos_q != POS_W'(w_model + issued) || pk_group_above_q != group_above_of(
+            q
+        )) begin
       fail($sformatf(
            "lookup %0d: pack record total %0d span %0d follow %0d entry %0d wpos %0d, expected %0d %0d %0d %0d %0d",
            lk.id,
@@ -341,15 +389,8 @@ module tb;
            (w_model + issued) % 1024
            ));
     end
-    if (pk_pcredit_q != 7'(reserve - k) || pk_qcredit_q != 6'(reserve - issued) ||
-        pk_ecredit_q != 3'((lk.family ? 6 : 2) - span)) begin
-      fail($sformatf(
-           "lookup %0d: credit surpluses %0d %0d %0d",
-           lk.id,
-           pk_pcredit_q,
-           pk_qcredit_q,
-           pk_ecredit_q
-           ));
+    if (pk_pcredit_q != 7'(reserve - k)) begin
+      fail($sformatf("lookup %0d: probe-work surplus %0d", lk.id, pk_pcredit_q));
     end
     // ranks longest length first, each at position w + rank
     if (!follow) begin
@@ -357,7 +398,7 @@ module tb;
       for (int i = NL - 1; i >= 0; i--) begin
         if (q[i]) begin
           automatic query_t e;
-          automatic int tag = (((entry_model + rank / 8) % ENTRIES) << 3) | (rank % 8);
+          automatic int tag = (((entry_model + rank / 16) % ENTRIES) << 4) | (rank % 16);
           automatic int lane = int'((w_model + rank) % NB);
           e.hash = lk.hash[i*HW+:HW];
           e.pos = w_model + rank;
@@ -390,6 +431,7 @@ module tb;
   task automatic step();
     query_t popped_now[int];
     int popped_now_bank[int];
+    int popped_now_lane[int];
     int staged[NB];
     int served[NB];
     int qret;
@@ -400,7 +442,7 @@ module tb;
 
     // lane occupancy, from the lookups packed and the queries issued before this cycle
     for (int l = 0; l < NB; l++) begin
-      automatic int n = int'(lane_count[l*4+:4]);
+      automatic int n = int'(lane_count[l*5+:5]);
       if (n > ROWS) fail($sformatf("lane %0d holds %0d queries", l, n));
       if (n > lane_max) lane_max = n;
       if (longint'(n) != lane_written[l] - lane_popped[l]) begin
@@ -415,13 +457,14 @@ module tb;
     end else if (pk_query_valid_q != '0) begin
       fail("query valid bits without a lookup");
     end
+    check_arrival();
     oldest_start   = oldest_tb;
     oldest_present = (oldest_tb < w_present);
 
     // pops: each lane's next position, in stream order
     for (int l = 0; l < NB; l++) begin
       if (head_pop[l]) begin
-        automatic int tag = int'(head_query[l*QW+53+:9]);
+        automatic int tag = int'(head_query[l*QW+HW+:TW]);
         pops++;
         if (!head_valid[l]) fail($sformatf("lane %0d popped without a head", l));
         if (!expect_q.exists(tag)) begin
@@ -439,6 +482,7 @@ module tb;
           expect_q.delete(tag);
           popped_now[tag] = e;
           popped_now_bank[tag] = int'(e.hash[4:0]);
+          popped_now_lane[tag] = l;
         end
       end
     end
@@ -470,9 +514,9 @@ module tb;
     while (oldest_tb < w_present && issued_ring[oldest_tb%1024]) oldest_tb++;
     oldest_hist.push_back(oldest_tb);
 
-    // query credits come back as the oldest position moves, two cycles later
-    dut_returned += qcredit_ret_q;
-    if (oldest_hist.size() > 2) begin
+    // query credits come back as the oldest position moves, a cycle later
+    dut_returned += qcredit_ret;
+    if (oldest_hist.size() > 1) begin
       automatic longint expect_ret = oldest_hist.pop_front();
       if (dut_returned != expect_ret) begin
         fail($sformatf("query credits returned %0d, oldest position %0d", dut_returned, expect_ret
@@ -484,7 +528,7 @@ module tb;
     for (int b = 0; b < NB; b++) staged[b] = 0;
     for (int p = 0; p < 64; p++) begin
       if (stg_valid_q[p]) begin
-        automatic int tag = int'(stg_tag_q[p*9+:9]);
+        automatic int tag = int'(stg_tag_q[p*TW+:TW]);
         automatic int b = p / 2;
         staged[b]++;
         if (!popped_prev.exists(tag)) begin
@@ -495,6 +539,9 @@ module tb;
               stg_bits_q[p*36+:36] != e.hash[17+:36]) begin
             fail($sformatf("port %0d staged tag %0d with a wrong bank, word or bits", p, tag));
           end
+          if (popped_prev_lane[tag] % 2 != p % 2) begin
+            fail($sformatf("port %0d staged tag %0d from lane %0d", p, tag, popped_prev_lane[tag]));
+          end
           bank_q[b].push_back(e.lookup);
           popped_prev.delete(tag);
         end
@@ -504,6 +551,7 @@ module tb;
       fail($sformatf("%0d issued queries never staged", popped_prev.size()));
     popped_prev = popped_now;
     popped_prev_bank = popped_now_bank;
+    popped_prev_lane = popped_now_lane;
 
     // banks: each answers its oldest query when it may, and frees the entry a cycle later
     for (int b = 0; b < NB; b++) begin
@@ -525,17 +573,19 @@ module tb;
     end
     for (int b = 0; b < NB; b++) freed_next[b] = served[b][0];
 
-    // reassembly: the head lookup leaves once all its queries are answered
-    if (release_q.size() != 0 && open_queries[release_q[0]] == 0) begin
-      automatic int id = release_q.pop_front();
-      eret = span_of[id];
-      open_queries.delete(id);
-      span_of.delete(id);
+    // reassembly: the head lookup and the one after it leave once all their queries are answered
+    for (int r = 0; r < 2; r++) begin
+      if (release_q.size() != 0 && open_queries[release_q[0]] == 0) begin
+        automatic int id = release_q.pop_front();
+        eret += span_of[id];
+        open_queries.delete(id);
+        span_of.delete(id);
+      end
     end
 
     // credit returns through the registers of the filter stage and the request unit
-    qret = int'(pk_qcredit_q) + int'(qcredit_ret_q);
-    eret += int'(pk_ecredit_q);
+    qret = int'(pk_qcredit) + int'(qcredit_ret);
+    eret += int'(pk_ecredit);
     q_returned += qret;
     e_returned += eret;
     qret_pipe.push_back(qret);
@@ -558,7 +608,7 @@ module tb;
   // admission with the credit rule of the request unit, and the front end's latency
   task automatic admit();
     lookup_t lk;
-    if (gen_on && gen_left > 0 && qfree >= 48 && efree >= 6 && $urandom_range(99) < offer_pct) begin
+    if (gen_on && gen_left > 0 && qfree >= 48 && efree >= 3 && $urandom_range(99) < offer_pct) begin
       lk = make_lookup(
           fe_q.size() != 0 ? queried_of(
               fe_q[$]
@@ -566,9 +616,9 @@ module tb;
               pack_wait[$]) : prev_queried
       );
       qfree -= lk.family ? 48 : 16;
-      efree -= lk.family ? 6 : 2;
+      efree -= lk.family ? 3 : 1;
       q_reserved += lk.family ? 48 : 16;
-      e_reserved += lk.family ? 6 : 2;
+      e_reserved += lk.family ? 3 : 1;
       fe_q.push_back(lk);
       fe_ready.push_back(cycle + fe_delay);
       gen_left--;
