@@ -51,7 +51,12 @@ module jl_bf_pack #(
   localparam NSECOND = JL_NLONG - LANES;
   localparam RANK_W = 6;
   localparam SHIFT_W = 6;
-  localparam STAGES = SHIFT_W / 2;
+  localparam GROUP = 8;
+  localparam NGROUP = JL_NLONG / GROUP;
+  localparam INNER_W = 3;
+  localparam COUNT_W = 4;
+  localparam INNER_STAGES = (INNER_W + 1) / 2;
+  localparam GROUP_STAGES = SHIFT_W / 2;
   localparam TURNS = (LANE_W + 1) / 2;
   localparam ABOVE_W = 36;
   localparam HW = JL_H_BF_W;
@@ -68,6 +73,7 @@ module jl_bf_pack #(
 
   integer                        i;
   integer                        j;
+  integer                        g;
 
   reg     [  NQUERY*QUERY_W-1:0] pk_query_n_q;
   reg     [        JL_NLONG-1:0] pk_prev_q;
@@ -79,8 +85,8 @@ module jl_bf_pack #(
   wire    [          RANK_W-1:0] pk_count_v4;
   wire    [         ABOVE_W-1:0] pk_above_v6;
   wire    [         ABOVE_W-1:0] pk_above_v4;
-  // The per-length ranks of the two count units and the gap counts of the
-  // IPv4 lengths above 16 are not used.
+  // Of the gap units only the group sums are used, and of the IPv4 ones
+  // only the groups of the IPv4 lengths.
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [ JL_NLONG*RANK_W-1:0] pk_rank_v6;
   wire    [ JL_NLONG*RANK_W-1:0] pk_rank_v4;
@@ -89,8 +95,8 @@ module jl_bf_pack #(
   wire    [         ABOVE_W-1:0] pk_gap_above_v6;
   wire    [         ABOVE_W-1:0] pk_gap_above_v4;
   wire    [ JL_NLONG*RANK_W-1:0] pk_gap_v4;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire    [ JL_NLONG*RANK_W-1:0] pk_gap_v6;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [          RANK_W-1:0] pk_count;
   reg     [          RANK_W-1:0] pk_total;
   reg     [           RA_AW-1:0] pk_entry_next;
@@ -103,7 +109,10 @@ module jl_bf_pack #(
   // compaction input, by position 47 - i for length i
   reg     [        JL_NLONG-1:0] pk_in_valid;
   reg     [     JL_NLONG*HW-1:0] pk_in_hash;
-  reg     [JL_NLONG*SHIFT_W-1:0] pk_in_shift;
+  reg     [JL_NLONG*INNER_W-1:0] pk_in_inner;
+  reg     [         INNER_W-1:0] pk_inner;
+  reg     [  NGROUP*COUNT_W-1:0] pk_group_count;
+  reg     [  NGROUP*SHIFT_W-1:0] pk_group_gap;
 
   // lane order
   wire    [           LANES-1:0] pk_first_valid;
@@ -190,80 +199,140 @@ module jl_bf_pack #(
     pk_ecredit = in_valid ? (in_family ? V6_ENTRIES : V4_ENTRIES) - pk_span : 2'd0;
   end
 
-  // Length i enters the compaction at position 47 - i with its gap as the
-  // shift. An IPv4 length also counts the 32 IPv6 lengths above it, so its
-  // shift is 32 plus its gap among the IPv4 lengths.
+  // Length i enters at position 47 - i, so its group of eight lengths g
+  // takes positions 40 - 8g to 47 - 8g, longest first. Its inner gap is
+  // the number of lengths above it in its group that are not queried, and
+  // the gap of group g the number of lengths not queried in the groups above
+  // g. An IPv4 group also counts the 32 IPv6 lengths above it.
   always @* begin
     for (i = 0; i < JL_NLONG; i = i + 1) begin
       pk_in_valid[JL_NLONG-1-i] = in_mask[i] && (in_family || i < JL_NLONG_V4);
       pk_in_hash[(JL_NLONG-1-i)*HW+:HW] = in_hash[i*HW+:HW];
-      pk_in_shift[(JL_NLONG-1-i)*SHIFT_W+:SHIFT_W] = pk_gap_v6[i*RANK_W+:RANK_W];
-      if (i < JL_NLONG_V4 && !in_family) begin
-        pk_in_shift[(JL_NLONG-1-i)*SHIFT_W+:SHIFT_W] = {1'b1, pk_gap_v4[i*RANK_W+:RANK_W-1]};
+      pk_inner = {INNER_W{1'b0}};
+      for (j = i + 1; j < (i / GROUP + 1) * GROUP; j = j + 1) begin
+        pk_inner = pk_inner + {{(INNER_W - 1) {1'b0}}, !in_mask[j]};
+      end
+      pk_in_inner[(JL_NLONG-1-i)*INNER_W+:INNER_W] = pk_inner;
+    end
+    for (g = 0; g < NGROUP; g = g + 1) begin
+      pk_group_count[g*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      for (j = 0; j < GROUP; j = j + 1) begin
+        pk_group_count[g*COUNT_W+:COUNT_W] = pk_group_count[g*COUNT_W+:COUNT_W] +
+            {{(COUNT_W - 1) {1'b0}}, pk_in_valid[JL_NLONG-1-g*GROUP-j]};
+      end
+      pk_group_gap[g*SHIFT_W+:SHIFT_W] = pk_gap_above_v6[g*RANK_W+:RANK_W];
+      if (g < JL_NLONG_V4 / GROUP && !in_family) begin
+        pk_group_gap[g*SHIFT_W+:SHIFT_W] = {1'b1, pk_gap_above_v4[g*RANK_W+:RANK_W-1]};
       end
     end
   end
 
-  // Compaction, two bits of the shift a stage. Stage s moves an entry down
-  // by c * 4^s, where c is digit s of its shift. The shifts never fall as
-  // the position rises and the low digits go first, so no two entries meet
-  // at a stage. The entry that sits at position x before stage s started at
-  // x + o, where o is its shift modulo 4^s, so the selects of every stage
-  // are decoded straight from the shifts and do not wait for the stage
-  // before.
-  wire [(STAGES+1)*JL_NLONG*HW-1:0] pk_cp_hash;
+  // Compaction in two steps. First each group moves its queried lengths down
+  // to the bottom of its eight positions, by its inner gaps. Then each group
+  // moves down as one block by its group gap, which leaves rank r at
+  // position r. In each step stage s moves an entry down by c * 4^s, where c
+  // is digit s of its gap. The gaps never fall as the position rises and the
+  // low digits go first, so no two entries meet at a stage. The inner gaps
+  // and the group counts take a few gates only, so the lengths move while
+  // the group gaps, the deepest sums, are still being formed, and no stage
+  // waits for the per-length ranks.
+  wire [(INNER_STAGES+1)*JL_NLONG*HW-1:0] pk_in_step_hash;
+  wire [(GROUP_STAGES+1)*JL_NLONG-1:0] pk_block_valid;
+  wire [(GROUP_STAGES+1)*JL_NLONG*HW-1:0] pk_block_hash;
+  // the last stage's gaps are spent
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [(GROUP_STAGES+1)*JL_NLONG*SHIFT_W-1:0] pk_block_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [JL_NLONG-1:0] pk_ranked_valid;
   wire [JL_NLONG*HW-1:0] pk_ranked_hash;
 
-  assign pk_cp_hash[0+:JL_NLONG*HW] = pk_in_hash;
+  assign pk_in_step_hash[0+:JL_NLONG*HW] = pk_in_hash;
 
   genvar gs;
   genvar gp;
   genvar gc;
   genvar go;
   generate
-    for (gs = 0; gs < STAGES; gs = gs + 1) begin : g_compact
+    // Inner step. The entry that sits at position x before stage s started
+    // at x + o, where o is its inner gap modulo 4^s, so the selects are
+    // decoded straight from the inner gaps.
+    for (gs = 0; gs < INNER_STAGES; gs = gs + 1) begin : g_inner
       localparam STEP = 1 << (2 * gs);
-      localparam [SHIFT_W-1:0] LOW = STEP - 1;
-      localparam IN_V = gs * JL_NLONG;
-      localparam OUT_V = (gs + 1) * JL_NLONG;
+      localparam [INNER_W-1:0] LOW = STEP - 1;
+      localparam IN_P = gs * JL_NLONG;
+      localparam OUT_P = (gs + 1) * JL_NLONG;
       for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_pos
-        // a select whose source lies past the top entry stays zero
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [3:0] cp_take;
-        /* verilator lint_on UNUSEDSIGNAL */
-        wire [4*HW-1:0] cp_hash;
+        localparam TOP = (gp / GROUP) * GROUP + GROUP;
+        wire [4*HW-1:0] ig_hash;
+        for (gc = 0; gc < 4; gc = gc + 1) begin : g_from
+          localparam FROM = gp + gc * STEP;
+          if (FROM < TOP) begin : g_in
+            wire [STEP-1:0] ig_start;
+            wire ig_take;
+            for (go = 0; go < STEP; go = go + 1) begin : g_start
+              localparam START = FROM + go;
+              if (START < TOP) begin : g_entry
+                assign ig_start[go] = pk_in_valid[START] &&
+                    ((pk_in_inner[START*INNER_W+:INNER_W] & LOW) == go) &&
+                    (((pk_in_inner[START*INNER_W+:INNER_W] >> (2 * gs)) & 3'd3) == gc);
+              end else begin : g_none
+                assign ig_start[go] = 1'b0;
+              end
+            end
+            assign ig_take = ig_start != {STEP{1'b0}};
+            assign ig_hash[gc*HW+:HW] = {HW{ig_take}} & pk_in_step_hash[(IN_P+FROM)*HW+:HW];
+          end else begin : g_out
+            assign ig_hash[gc*HW+:HW] = {HW{1'b0}};
+          end
+        end
+        assign pk_in_step_hash[(OUT_P+gp)*HW+:HW] = ig_hash[0+:HW] | ig_hash[HW+:HW] |
+            ig_hash[2*HW+:HW] | ig_hash[3*HW+:HW];
+      end
+    end
+
+    // Group step. A group's queried lengths now fill the bottom of its
+    // positions, and each position carries its group's gap through the
+    // stages.
+    for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_block_in
+      localparam GRP = (JL_NLONG - 1 - gp) / GROUP;
+      assign pk_block_valid[gp] = (gp % GROUP) < pk_group_count[GRP*COUNT_W+:COUNT_W];
+      assign pk_block_hash[gp*HW+:HW] = pk_in_step_hash[(INNER_STAGES*JL_NLONG+gp)*HW+:HW];
+      assign pk_block_gap[gp*SHIFT_W+:SHIFT_W] = pk_group_gap[GRP*SHIFT_W+:SHIFT_W];
+    end
+
+    for (gs = 0; gs < GROUP_STAGES; gs = gs + 1) begin : g_group
+      localparam STEP = 1 << (2 * gs);
+      localparam IN_P = gs * JL_NLONG;
+      localparam OUT_P = (gs + 1) * JL_NLONG;
+      for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_pos
+        wire [3:0] bl_take;
+        wire [4*HW-1:0] bl_hash;
+        wire [4*SHIFT_W-1:0] bl_gap;
         for (gc = 0; gc < 4; gc = gc + 1) begin : g_from
           localparam FROM = gp + gc * STEP;
           if (FROM < JL_NLONG) begin : g_in
-            wire [STEP-1:0] cp_start;
-            for (go = 0; go < STEP; go = go + 1) begin : g_start
-              localparam START = FROM + go;
-              if (START < JL_NLONG) begin : g_entry
-                assign cp_start[go] = pk_in_valid[START] &&
-                    ((pk_in_shift[START*SHIFT_W+:SHIFT_W] & LOW) == go) &&
-                    (pk_in_shift[START*SHIFT_W+2*gs+:2] == gc);
-              end else begin : g_none
-                assign cp_start[go] = 1'b0;
-              end
-            end
-            assign cp_take[gc] = cp_start != {STEP{1'b0}};
-            assign cp_hash[gc*HW+:HW] = {HW{cp_take[gc]}} & pk_cp_hash[(IN_V+FROM)*HW+:HW];
+            assign bl_take[gc] = pk_block_valid[IN_P+FROM] &&
+                (pk_block_gap[(IN_P+FROM)*SHIFT_W+2*gs+:2] == gc);
+            assign bl_hash[gc*HW+:HW] = {HW{bl_take[gc]}} & pk_block_hash[(IN_P+FROM)*HW+:HW];
+            assign bl_gap[gc*SHIFT_W+:SHIFT_W] =
+                {SHIFT_W{bl_take[gc]}} & pk_block_gap[(IN_P+FROM)*SHIFT_W+:SHIFT_W];
           end else begin : g_out
-            assign cp_take[gc] = 1'b0;
-            assign cp_hash[gc*HW+:HW] = {HW{1'b0}};
+            assign bl_take[gc] = 1'b0;
+            assign bl_hash[gc*HW+:HW] = {HW{1'b0}};
+            assign bl_gap[gc*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
           end
         end
-        assign pk_cp_hash[(OUT_V+gp)*HW+:HW] = cp_hash[0+:HW] | cp_hash[HW+:HW] |
-            cp_hash[2*HW+:HW] | cp_hash[3*HW+:HW];
-        if (gs == STAGES - 1) begin : g_ranked
-          assign pk_ranked_valid[gp] = cp_take != 4'd0;
-        end
+        assign pk_block_valid[OUT_P+gp] = bl_take != 4'd0;
+        assign pk_block_hash[(OUT_P+gp)*HW+:HW] = bl_hash[0+:HW] | bl_hash[HW+:HW] |
+            bl_hash[2*HW+:HW] | bl_hash[3*HW+:HW];
+        assign pk_block_gap[(OUT_P+gp)*SHIFT_W+:SHIFT_W] = bl_gap[0+:SHIFT_W] |
+            bl_gap[SHIFT_W+:SHIFT_W] | bl_gap[2*SHIFT_W+:SHIFT_W] | bl_gap[3*SHIFT_W+:SHIFT_W];
       end
     end
   endgenerate
 
-  assign pk_ranked_hash = pk_cp_hash[STAGES*JL_NLONG*HW+:JL_NLONG*HW];
+  assign pk_ranked_valid = pk_block_valid[GROUP_STAGES*JL_NLONG+:JL_NLONG];
+  assign pk_ranked_hash  = pk_block_hash[GROUP_STAGES*JL_NLONG*HW+:JL_NLONG*HW];
 
   // Lane order. Ranks 0 to 31 and ranks 32 to 47 each turn by w, so rank r
   // lands in lane (w + r) mod 32, two bits of w a stage. The turn amount is
