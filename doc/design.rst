@@ -899,22 +899,34 @@ bits that belong to the family (the low 16 for IPv4), or none when the
 entry is uncorrectable. A follower (see "Identical lookups") keeps its
 queried lengths in its record and for its probe-work credits, but issues no
 query, so its ``k`` in the stream is 0.
-``jl_bf_rank`` gives every queried length its rank, counted in six groups
-of eight and summed over the groups above, and the total ``k``. The lane
-of each length is its rank plus ``w``, modulo 32, and ranks 32 to 47 are the
-second query of their lane. Only lengths 17 to 32 can have a rank of 32 or
-more, so each lane selects its first query from 48 hashes and its second
-from 16.
+The lane of each length is its rank plus ``w``, modulo 32, and ranks 32 to
+47 are the second query of their lane. Rather than have every lane pick its
+query from the 48 hashes, the pack moves the hashes into rank order and
+then turns them by ``w``. A length's gap is the number of lengths above it
+that are not queried, and its rank is its place in the list of 48, counted
+from the longest, less its gap. The hashes move down by their gaps in two
+steps. Within each group of eight lengths the queried ones move down by
+their gap inside the group, a count over at most seven lengths. Then
+each group moves down as one block by the number of lengths not queried in
+the groups above it, which ``jl_bf_rank`` gives with the total ``k``. Each
+step takes two bits of the gap a stage, lowest first, and because the gaps
+never fall from one length to the next shorter one, no two hashes
+meet at a stage. An IPv4 lookup counts the 32 IPv6 lengths as not queried. For
+example, an IPv6 lookup that queries lengths 64, 61 and 40 moves 61 down by
+two places and 40 down by 22, so they take ranks 0, 1 and 2. The turn by
+``w`` then places ranks 0 to 31 as the first queries of the lanes and ranks
+32 to 47 as the second queries. It is controlled by a register, so only its
+mux depth follows the compaction.
 
 The pack register takes, at the end of cycle t, for every lane up to two
 queries (bank, word, bit positions, and the reassembly tag), and the
 lookup's record for reassembly: context (slot, family, prefix, short match,
-uncorrectable: 99 bits), queried mask (48), follower bit, first entry, span
-and ``k``. The register splits the path from the input ports through the
-length ranks, the lane compare and the 64-way hash select from the lane
-queues and reassembly, at a cycle of latency. Also in cycle t, ``w``
-advances by ``k`` and the entry pointer by the span, both from registers,
-so the rank logic is the only deep path of the cycle.
+uncorrectable: 99 bits), queried mask (48), follower bit, first entry, span,
+``k`` and the six group counts of the queried mask. The register splits the
+path from the input ports through the counts, the compaction and the turn
+from the lane queues and reassembly, at a cycle of latency. Also in cycle
+t, ``w`` advances by ``k`` and the entry pointer by the span, both from
+registers, so the pack logic is the only deep path of the cycle.
 
 A query's tag is its reassembly entry and slot, 10 bits: rank ``r`` of a
 lookup whose first entry is ``e`` goes to entry ``e + r / 16``, slot
@@ -1323,8 +1335,8 @@ alone at full size with the parts kept as units.
      - main cost
    * - pack
      - 65,000
-     - ranks, 32 lanes x (48 + 16) sources x 53 bits, pack register of 64
-       queries and the record
+     - group counts, compaction of 48 x 53 bits in five stages, turn of 64 x
+       53 bits, pack register of 64 queries and the record
    * - lanes
      - 105,000
      - 32 x 16 x 63 bits, two writes and one read a lane, oldest position
