@@ -383,7 +383,7 @@ module jl_bf_issue_chk #(
 
   a_pop_rule :
   assert property (head_pop == pop_expected)
-  else $error("lane pops %h, the port rule gives %h", head_pop, pop_expected);
+  else $error("lane pops %h, the port rule gives %h", $sampled(head_pop), $sampled(pop_expected));
 
   a_space_range :
   assert property (space_ok)
