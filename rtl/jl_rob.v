@@ -1,8 +1,8 @@
 // Reorder buffer. Each of the 128 slots holds the tag and family written at
-// allocation and the result written by any of the three result ports. The
-// head slot is tracked in binary and one-hot form, so the ready check and the
-// response mux are AND-OR trees rather than binary mux trees. A filled head
-// slot is formed into the response and handed to a skid buffer whose
+// allocation and the result written by one of the four result ports: the
+// filter stage's even and odd ports and the two probe lanes. The head slot is
+// tracked in binary and one-hot form, so the ready check and the response mux
+// are AND-OR trees, and a filled head is handed to a skid buffer whose
 // registered ready keeps m_rsp_tready out of the release path. A result for
 // the head slot goes to the skid buffer in the cycle it arrives.
 module jl_rob (
@@ -15,12 +15,19 @@ module jl_rob (
     input wire [15:0] req_rob_alloc_tag,
     input wire        req_rob_alloc_family,
 
-    // bypass results
-    input wire        bf_rob_valid,
-    input wire [ 6:0] bf_rob_slot,
-    input wire [ 1:0] bf_rob_kind,
-    input wire [19:0] bf_rob_nh,
-    input wire [ 6:0] bf_rob_len,
+    // filter results, even slots
+    input wire        bf_rob0_valid,
+    input wire [ 6:0] bf_rob0_slot,
+    input wire [ 1:0] bf_rob0_kind,
+    input wire [19:0] bf_rob0_nh,
+    input wire [ 6:0] bf_rob0_len,
+
+    // filter results, odd slots
+    input wire        bf_rob1_valid,
+    input wire [ 6:0] bf_rob1_slot,
+    input wire [ 1:0] bf_rob1_kind,
+    input wire [19:0] bf_rob1_nh,
+    input wire [ 6:0] bf_rob1_len,
 
     // probe lane 0 results
     input wire        prb_rob0_valid,
@@ -74,6 +81,13 @@ module jl_rob (
   reg     [  JL_SLOT_W-1:0] rob_head_q;
   reg     [   JL_SLOTS-1:0] rob_head_onehot_q;
 
+  // filter port of the head's parity
+  wire                      rob_bf_head_valid;
+  wire    [  JL_SLOT_W-1:0] rob_bf_head_slot;
+  wire    [  JL_KIND_W-1:0] rob_bf_head_kind;
+  wire    [    JL_NH_W-1:0] rob_bf_head_nh;
+  wire    [   JL_LEN_W-1:0] rob_bf_head_len;
+
   // head read-out
   wire                      rob_head_ready;
   wire                      rob_head_filled;
@@ -119,9 +133,13 @@ module jl_rob (
   always @(*) begin
     for (i = 0; i < JL_SLOTS; i = i + 1) begin
       rob_alloc_dec[i] = req_rob_alloc_valid && (req_rob_alloc_slot == i[JL_SLOT_W-1:0]);
-      rob_wr_bf[i]     = bf_rob_valid && (bf_rob_slot == i[JL_SLOT_W-1:0]);
       rob_wr_prb0[i]   = prb_rob0_valid && (prb_rob0_slot == i[JL_SLOT_W-1:0]);
       rob_wr_prb1[i]   = prb_rob1_valid && (prb_rob1_slot == i[JL_SLOT_W-1:0]);
+      if (i[0]) begin
+        rob_wr_bf[i] = bf_rob1_valid && (bf_rob1_slot == i[JL_SLOT_W-1:0]);
+      end else begin
+        rob_wr_bf[i] = bf_rob0_valid && (bf_rob0_slot == i[JL_SLOT_W-1:0]);
+      end
     end
   end
 
@@ -139,6 +157,8 @@ module jl_rob (
   end
 
   // slot data
+  // Each slot takes filter results from the port of its own parity only,
+  // which keeps it at three writers.
   always @(posedge clk) begin
     for (i = 0; i < JL_SLOTS; i = i + 1) begin
       if (rob_alloc_dec[i]) begin
@@ -146,9 +166,9 @@ module jl_rob (
         rob_family_q[i] <= req_rob_alloc_family;
       end
       if (rob_wr_bf[i]) begin
-        rob_kind_q[i] <= bf_rob_kind;
-        rob_nh_q[i]   <= bf_rob_nh;
-        rob_len_q[i]  <= bf_rob_len;
+        rob_kind_q[i] <= i[0] ? bf_rob1_kind : bf_rob0_kind;
+        rob_nh_q[i]   <= i[0] ? bf_rob1_nh : bf_rob0_nh;
+        rob_len_q[i]  <= i[0] ? bf_rob1_len : bf_rob0_len;
       end else if (rob_wr_prb0[i]) begin
         rob_kind_q[i] <= prb_rob0_kind;
         rob_nh_q[i]   <= prb_rob0_nh;
@@ -175,8 +195,17 @@ module jl_rob (
   // head read-out
   assign rob_head_filled = |(rob_head_onehot_q & rob_alloc_q & ~rob_pending_q);
 
+  // The head's parity picks one filter port ahead of the compare. The pick is
+  // a mux on a register select, and the filter ports come from registers in
+  // the filter stage, so the probe ports stay the latest inputs of the merge.
+  assign rob_bf_head_valid = rob_head_q[0] ? bf_rob1_valid : bf_rob0_valid;
+  assign rob_bf_head_slot = rob_head_q[0] ? bf_rob1_slot : bf_rob0_slot;
+  assign rob_bf_head_kind = rob_head_q[0] ? bf_rob1_kind : bf_rob0_kind;
+  assign rob_bf_head_nh = rob_head_q[0] ? bf_rob1_nh : bf_rob0_nh;
+  assign rob_bf_head_len = rob_head_q[0] ? bf_rob1_len : bf_rob0_len;
+
   // result for the head slot arriving this cycle
-  assign rob_head_bf = bf_rob_valid && (bf_rob_slot == rob_head_q);
+  assign rob_head_bf = rob_bf_head_valid && (rob_bf_head_slot == rob_head_q);
   assign rob_head_prb0 = prb_rob0_valid && (prb_rob0_slot == rob_head_q);
   assign rob_head_prb1 = prb_rob1_valid && (prb_rob1_slot == rob_head_q);
   assign rob_head_arrive = rob_head_bf || rob_head_prb0 || rob_head_prb1;
@@ -198,14 +227,14 @@ module jl_rob (
   end
 
   // response formation
-  // The result is decoded per source (stored head, then the three ports)
-  // and the sources are merged last, so a port result reaches the skid
-  // buffer through a few gates. The ports never name the same slot, so at
-  // most one source is selected.
+  // The result is decoded per source (stored head, the filter port of the
+  // head's parity, the two lanes) and the sources are merged last, so a port
+  // result reaches the skid buffer through a few gates. The ports never name
+  // the same slot, so at most one source is selected.
   assign rob_src_sel = {rob_head_prb1, rob_head_prb0, rob_head_bf, !rob_head_arrive};
-  assign rob_src_kind = {prb_rob1_kind, prb_rob0_kind, bf_rob_kind, rob_head_kind};
-  assign rob_src_nh = {prb_rob1_nh, prb_rob0_nh, bf_rob_nh, rob_head_nh};
-  assign rob_src_len = {prb_rob1_len, prb_rob0_len, bf_rob_len, rob_head_len};
+  assign rob_src_kind = {prb_rob1_kind, prb_rob0_kind, rob_bf_head_kind, rob_head_kind};
+  assign rob_src_nh = {prb_rob1_nh, prb_rob0_nh, rob_bf_head_nh, rob_head_nh};
+  assign rob_src_len = {prb_rob1_len, prb_rob0_len, rob_bf_head_len, rob_head_len};
   assign rob_rsp_default_nh = rob_head_family ? csr_default_nh_v6 : csr_default_nh_v4;
 
   always @(*) begin

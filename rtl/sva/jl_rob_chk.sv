@@ -6,9 +6,12 @@ module jl_rob_chk (
     input wire [  6:0] req_rob_alloc_slot,
     input wire [ 15:0] req_rob_alloc_tag,
     input wire         req_rob_alloc_family,
-    input wire         bf_rob_valid,
-    input wire [  6:0] bf_rob_slot,
-    input wire [  1:0] bf_rob_kind,
+    input wire         bf_rob0_valid,
+    input wire [  6:0] bf_rob0_slot,
+    input wire [  1:0] bf_rob0_kind,
+    input wire         bf_rob1_valid,
+    input wire [  6:0] bf_rob1_slot,
+    input wire [  1:0] bf_rob1_kind,
     input wire         prb_rob0_valid,
     input wire [  6:0] prb_rob0_slot,
     input wire [  1:0] prb_rob0_kind,
@@ -59,23 +62,39 @@ module jl_rob_chk (
   assert property (@(posedge clk) disable iff (!rst_n) req_rob_alloc_valid |-> !rob_alloc_q[req_rob_alloc_slot]);
 
   // results
-  a_bf_target :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_rob_valid |-> rob_pending_q[bf_rob_slot]);
+  a_bf0_target :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob0_valid |-> rob_pending_q[bf_rob0_slot]);
+  a_bf1_target :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob1_valid |-> rob_pending_q[bf_rob1_slot]);
   a_prb0_target :
   assert property (@(posedge clk) disable iff (!rst_n) prb_rob0_valid |-> rob_pending_q[prb_rob0_slot]);
   a_prb1_target :
   assert property (@(posedge clk) disable iff (!rst_n) prb_rob1_valid |-> rob_pending_q[prb_rob1_slot]);
-  a_bf_prb0_apart :
+  a_bf0_prb0_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bf_rob_valid && prb_rob0_valid |-> bf_rob_slot != prb_rob0_slot);
-  a_bf_prb1_apart :
+      bf_rob0_valid && prb_rob0_valid |-> bf_rob0_slot != prb_rob0_slot);
+  a_bf0_prb1_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bf_rob_valid && prb_rob1_valid |-> bf_rob_slot != prb_rob1_slot);
+      bf_rob0_valid && prb_rob1_valid |-> bf_rob0_slot != prb_rob1_slot);
+  a_bf1_prb0_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_rob1_valid && prb_rob0_valid |-> bf_rob1_slot != prb_rob0_slot);
+  a_bf1_prb1_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_rob1_valid && prb_rob1_valid |-> bf_rob1_slot != prb_rob1_slot);
   a_prb_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       prb_rob0_valid && prb_rob1_valid |-> prb_rob0_slot != prb_rob1_slot);
-  a_bf_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_rob_valid |-> bf_rob_kind <= KIND_ERROR);
+  a_bf0_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob0_valid |-> bf_rob0_kind <= KIND_ERROR);
+  a_bf1_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob1_valid |-> bf_rob1_kind <= KIND_ERROR);
+
+  // A filter result on the port of the wrong parity would never be stored.
+  a_bf0_even :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob0_valid |-> !bf_rob0_slot[0]);
+  a_bf1_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rob1_valid |-> bf_rob1_slot[0]);
   a_prb0_kind :
   assert property (@(posedge clk) disable iff (!rst_n) prb_rob0_valid |-> prb_rob0_kind <= KIND_ERROR);
   a_prb1_kind :
@@ -93,7 +112,8 @@ module jl_rob_chk (
   a_release_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_take |-> rob_alloc_q[rob_prb_head] && (!rob_pending_q[rob_prb_head] ||
-      (bf_rob_valid && bf_rob_slot == rob_prb_head) ||
+      (bf_rob0_valid && bf_rob0_slot == rob_prb_head) ||
+      (bf_rob1_valid && bf_rob1_slot == rob_prb_head) ||
       (prb_rob0_valid && prb_rob0_slot == rob_prb_head) ||
       (prb_rob1_valid && prb_rob1_slot == rob_prb_head)));
 
@@ -172,9 +192,12 @@ bind jl_rob jl_rob_chk u_rob_chk (
     .req_rob_alloc_slot  (req_rob_alloc_slot),
     .req_rob_alloc_tag   (req_rob_alloc_tag),
     .req_rob_alloc_family(req_rob_alloc_family),
-    .bf_rob_valid        (bf_rob_valid),
-    .bf_rob_slot         (bf_rob_slot),
-    .bf_rob_kind         (bf_rob_kind),
+    .bf_rob0_valid       (bf_rob0_valid),
+    .bf_rob0_slot        (bf_rob0_slot),
+    .bf_rob0_kind        (bf_rob0_kind),
+    .bf_rob1_valid       (bf_rob1_valid),
+    .bf_rob1_slot        (bf_rob1_slot),
+    .bf_rob1_kind        (bf_rob1_kind),
     .prb_rob0_valid      (prb_rob0_valid),
     .prb_rob0_slot       (prb_rob0_slot),
     .prb_rob0_kind       (prb_rob0_kind),
