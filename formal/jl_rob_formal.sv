@@ -7,11 +7,16 @@ module jl_rob_formal (
     input logic [15:0] alloc_tag,
     input logic        alloc_family,
 
-    input logic        bf_valid,
-    input logic [ 6:0] bf_slot,
-    input logic [ 1:0] bf_kind,
-    input logic [19:0] bf_nh,
-    input logic [ 6:0] bf_len,
+    input logic        bf0_valid,
+    input logic [ 6:0] bf0_slot,
+    input logic [ 1:0] bf0_kind,
+    input logic [19:0] bf0_nh,
+    input logic [ 6:0] bf0_len,
+    input logic        bf1_valid,
+    input logic [ 6:0] bf1_slot,
+    input logic [ 1:0] bf1_kind,
+    input logic [19:0] bf1_nh,
+    input logic [ 6:0] bf1_len,
     input logic        prb0_valid,
     input logic [ 6:0] prb0_slot,
     input logic [ 1:0] prb0_kind,
@@ -49,11 +54,16 @@ module jl_rob_formal (
       .req_rob_alloc_slot  (next_slot_q),
       .req_rob_alloc_tag   (alloc_tag),
       .req_rob_alloc_family(alloc_family),
-      .bf_rob_valid        (bf_valid),
-      .bf_rob_slot         (bf_slot),
-      .bf_rob_kind         (bf_kind),
-      .bf_rob_nh           (bf_nh),
-      .bf_rob_len          (bf_len),
+      .bf_rob0_valid       (bf0_valid),
+      .bf_rob0_slot        (bf0_slot),
+      .bf_rob0_kind        (bf0_kind),
+      .bf_rob0_nh          (bf0_nh),
+      .bf_rob0_len         (bf0_len),
+      .bf_rob1_valid       (bf1_valid),
+      .bf_rob1_slot        (bf1_slot),
+      .bf_rob1_kind        (bf1_kind),
+      .bf_rob1_nh          (bf1_nh),
+      .bf_rob1_len         (bf1_len),
       .prb_rob0_valid      (prb0_valid),
       .prb_rob0_slot       (prb0_slot),
       .prb_rob0_kind       (prb0_kind),
@@ -97,7 +107,8 @@ module jl_rob_formal (
 
   always @(*) begin
     write_dec = '0;
-    if (bf_valid) write_dec[bf_slot] = 1'b1;
+    if (bf0_valid) write_dec[bf0_slot] = 1'b1;
+    if (bf1_valid) write_dec[bf1_slot] = 1'b1;
     if (prb0_valid) write_dec[prb0_slot] = 1'b1;
     if (prb1_valid) write_dec[prb1_slot] = 1'b1;
     alloc_dec = '0;
@@ -119,9 +130,10 @@ module jl_rob_formal (
   end
 
   // Input contract. Allocation needs a free slot, results only name
-  // allocated unwritten slots, and the three ports never name one slot
-  // together. The default next hops are held constant because the skid
-  // buffer keeps the value sampled when the response was formed.
+  // allocated unwritten slots, the filter ports carry even (bf0) and odd
+  // (bf1) slots, and no two ports name one slot together. The default next
+  // hops are held constant because the skid buffer keeps the value sampled
+  // when the response was formed.
   logic [19:0] default_v4_q;
   logic [19:0] default_v6_q;
 
@@ -132,18 +144,21 @@ module jl_rob_formal (
 
   always @(*) begin
     if (!rst_n) begin
-      assume (!alloc_valid && !bf_valid && !prb0_valid && !prb1_valid);
+      assume (!alloc_valid && !bf0_valid && !bf1_valid && !prb0_valid && !prb1_valid);
     end
     if (started_q) begin
       assume (default_nh_v4 == default_v4_q);
       assume (default_nh_v6 == default_v6_q);
     end
     if (alloc_valid) assume (out_count_q < SLOTS);
-    if (bf_valid) assume (pending_q[bf_slot] && bf_kind != 2'd3);
+    if (bf0_valid) assume (pending_q[bf0_slot] && bf0_kind != 2'd3 && !bf0_slot[0]);
+    if (bf1_valid) assume (pending_q[bf1_slot] && bf1_kind != 2'd3 && bf1_slot[0]);
     if (prb0_valid) assume (pending_q[prb0_slot] && prb0_kind != 2'd3);
     if (prb1_valid) assume (pending_q[prb1_slot] && prb1_kind != 2'd3);
-    if (bf_valid && prb0_valid) assume (bf_slot != prb0_slot);
-    if (bf_valid && prb1_valid) assume (bf_slot != prb1_slot);
+    if (bf0_valid && prb0_valid) assume (bf0_slot != prb0_slot);
+    if (bf0_valid && prb1_valid) assume (bf0_slot != prb1_slot);
+    if (bf1_valid && prb0_valid) assume (bf1_slot != prb0_slot);
+    if (bf1_valid && prb1_valid) assume (bf1_slot != prb1_slot);
     if (prb0_valid && prb1_valid) assume (prb0_slot != prb1_slot);
   end
 
@@ -162,7 +177,8 @@ module jl_rob_formal (
 
   wire         track_start = alloc_valid && pick && !track_q;
   wire         track_leave = track_q && accept && (accept_slot_q == track_slot_q);
-  wire         track_bf = track_q && bf_valid && (bf_slot == track_slot_q);
+  wire         track_bf0 = track_q && bf0_valid && (bf0_slot == track_slot_q);
+  wire         track_bf1 = track_q && bf1_valid && (bf1_slot == track_slot_q);
   wire         track_prb0 = track_q && prb0_valid && (prb0_slot == track_slot_q);
   wire         track_prb1 = track_q && prb1_valid && (prb1_slot == track_slot_q);
 
@@ -188,11 +204,16 @@ module jl_rob_formal (
         track_q       <= 1'b0;
         tracked_out_q <= 1'b1;
       end
-      if (track_bf) begin
+      if (track_bf0) begin
         track_filled_q <= 1'b1;
-        track_kind_q   <= bf_kind;
-        track_nh_q     <= bf_nh;
-        track_len_q    <= bf_len;
+        track_kind_q   <= bf0_kind;
+        track_nh_q     <= bf0_nh;
+        track_len_q    <= bf0_len;
+      end else if (track_bf1) begin
+        track_filled_q <= 1'b1;
+        track_kind_q   <= bf1_kind;
+        track_nh_q     <= bf1_nh;
+        track_len_q    <= bf1_len;
       end else if (track_prb0) begin
         track_filled_q <= 1'b1;
         track_kind_q   <= prb0_kind;
@@ -313,9 +334,14 @@ module jl_rob_formal (
   end
 
   // reachability
+  wire [6:0] head_next = prb_head + 7'd1;
+  wire       filter_pair = bf0_valid && bf1_valid &&
+      ((bf0_slot == prb_head && bf1_slot == head_next) || (bf1_slot == prb_head && bf0_slot == head_next));
+
   always @(*) begin
     if (rst_n && started_q) begin
-      c_three_results : cover (bf_valid && prb0_valid && prb1_valid);
+      c_four_results : cover (bf0_valid && bf1_valid && prb0_valid && prb1_valid);
+      c_filter_pair : cover (filter_pair);
       c_track_out : cover (track_leave && track_match);
       c_track_error : cover (track_leave && track_error && tracked_out_q);
       c_out_of_order_fill : cover (track_leave && out_count_q == 8'd3 && !pending_q[7'(accept_slot_q + 7'd2)]);

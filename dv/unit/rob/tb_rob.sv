@@ -9,6 +9,9 @@ module tb;
   localparam [1:0] KIND_MATCH = 2'd1;
   localparam [1:0] KIND_ERROR = 2'd2;
 
+  // result ports: the filter stage's even and odd ports, then the two lanes
+  localparam PORTS = 4;
+
   // slot states of the model
   localparam [1:0] S_FREE = 2'd0;
   localparam [1:0] S_WAIT = 2'd1;
@@ -23,11 +26,11 @@ module tb;
   logic [  6:0] req_rob_alloc_slot;
   logic [ 15:0] req_rob_alloc_tag;
   logic         req_rob_alloc_family;
-  logic         res_valid            [3];
-  logic [  6:0] res_slot             [3];
-  logic [  1:0] res_kind             [3];
-  logic [ 19:0] res_nh               [3];
-  logic [  6:0] res_len              [3];
+  logic         res_valid            [PORTS];
+  logic [  6:0] res_slot             [PORTS];
+  logic [  1:0] res_kind             [PORTS];
+  logic [ 19:0] res_nh               [PORTS];
+  logic [  6:0] res_len              [PORTS];
   logic [ 19:0] default_v4;
   logic [ 19:0] default_v6;
   logic         m_rsp_tvalid;
@@ -47,21 +50,26 @@ module tb;
       .req_rob_alloc_slot  (req_rob_alloc_slot),
       .req_rob_alloc_tag   (req_rob_alloc_tag),
       .req_rob_alloc_family(req_rob_alloc_family),
-      .bf_rob_valid        (res_valid[0]),
-      .bf_rob_slot         (res_slot[0]),
-      .bf_rob_kind         (res_kind[0]),
-      .bf_rob_nh           (res_nh[0]),
-      .bf_rob_len          (res_len[0]),
-      .prb_rob0_valid      (res_valid[1]),
-      .prb_rob0_slot       (res_slot[1]),
-      .prb_rob0_kind       (res_kind[1]),
-      .prb_rob0_nh         (res_nh[1]),
-      .prb_rob0_len        (res_len[1]),
-      .prb_rob1_valid      (res_valid[2]),
-      .prb_rob1_slot       (res_slot[2]),
-      .prb_rob1_kind       (res_kind[2]),
-      .prb_rob1_nh         (res_nh[2]),
-      .prb_rob1_len        (res_len[2]),
+      .bf_rob0_valid       (res_valid[0]),
+      .bf_rob0_slot        (res_slot[0]),
+      .bf_rob0_kind        (res_kind[0]),
+      .bf_rob0_nh          (res_nh[0]),
+      .bf_rob0_len         (res_len[0]),
+      .bf_rob1_valid       (res_valid[1]),
+      .bf_rob1_slot        (res_slot[1]),
+      .bf_rob1_kind        (res_kind[1]),
+      .bf_rob1_nh          (res_nh[1]),
+      .bf_rob1_len         (res_len[1]),
+      .prb_rob0_valid      (res_valid[2]),
+      .prb_rob0_slot       (res_slot[2]),
+      .prb_rob0_kind       (res_kind[2]),
+      .prb_rob0_nh         (res_nh[2]),
+      .prb_rob0_len        (res_len[2]),
+      .prb_rob1_valid      (res_valid[3]),
+      .prb_rob1_slot       (res_slot[3]),
+      .prb_rob1_kind       (res_kind[3]),
+      .prb_rob1_nh         (res_nh[3]),
+      .prb_rob1_len        (res_len[3]),
       .csr_default_nh_v4   (default_v4),
       .csr_default_nh_v6   (default_v6),
       .m_rsp_tvalid        (m_rsp_tvalid),
@@ -101,7 +109,12 @@ module tb;
   bit draining;
   bit head_due;
   int head_bypasses;
-  int head_port_bypasses[3];
+  int head_port_bypasses[PORTS];
+  int pair_wait;
+  int pair_target;
+  int pairs;
+  int filter_pairs[2];
+  int four_port_cycles;
   logic [47:0] last_data;
   logic last_stalled;
   logic [1:0] stat_kind_q[$];
@@ -186,9 +199,10 @@ module tb;
     if (rst_n) begin
       int distance;
       int outstanding;
-      int picked;
-      int order[3];
+      int head_slot;
+      int order[PORTS];
       int candidates[$];
+      bit used[$];
 
       // head bypass
       // A head result written while the output is empty is on m_rsp in the
@@ -198,6 +212,16 @@ module tb;
         if (!m_rsp_tvalid) fail("head result was not forwarded in the cycle it arrived");
       end
       head_due = 1'b0;
+
+      // head pair
+      // With the head and the slot after it arriving together at an empty
+      // output, the head pointer moves on in both of the next two cycles,
+      // whatever m_rsp_tready does.
+      if (pair_wait == 1 && rob_prb_head != 7'(pair_target)) begin
+        fail($sformatf(
+             "head %0d two cycles after a head pair, expected %0d", rob_prb_head, pair_target));
+      end
+      if (pair_wait > 0) pair_wait--;
 
       // pending vector
       for (int i = 0; i < SLOTS; i++) begin
@@ -247,8 +271,12 @@ module tb;
         alloc_seq++;
       end
 
-      // results: up to three distinct due slots on random ports
-      for (int p = 0; p < 3; p++) begin
+      // results
+      // Up to four distinct due slots, the filter ports by slot parity and the
+      // lanes on any slot. In half the cycles the filter ports take the oldest
+      // due slots, as the filter stage releases the head and the lookup after
+      // it, and the lanes the next ones.
+      for (int p = 0; p < PORTS; p++) begin
         res_valid[p] = 1'b0;
         res_slot[p]  = 'x;
         res_kind[p]  = 'x;
@@ -256,34 +284,60 @@ module tb;
         res_len[p]   = 'x;
       end
       candidates.delete();
-      for (int c = 0; c < SLOTS; c++) begin
+      used.delete();
+      for (int d = 0; d < SLOTS; d++) begin
+        int c;
+        c = (rsp_seq + d) % SLOTS;
         if (m_state[c] == S_WAIT && m_due[c] <= cycle) begin
           candidates.push_back(c);
+          used.push_back(1'b0);
         end
       end
-      candidates.shuffle();
-      order = '{0, 1, 2};
-      order.shuffle();
-      picked = 0;
-      for (int p = 0; p < 3; p++) begin
-        if (picked < candidates.size() && $urandom_range(99) < result_pct) begin
-          int sr;
-          sr = candidates[picked];
-          picked++;
-          m_state[sr] = S_FILLED;
-          res_valid[order[p]] = 1'b1;
-          res_slot[order[p]] = sr[6:0];
-          res_kind[order[p]] = m_kind[sr];
-          // don't-care fields of default and error results carry junk
-          res_nh[order[p]] = (m_kind[sr] == KIND_MATCH) ? m_nh[sr] : 20'($urandom);
-          res_len[order[p]] = (m_kind[sr] == KIND_MATCH) ? m_len[sr] : 7'($urandom);
+      order = '{0, 1, 2, 3};
+      if ($urandom_range(1)) begin
+        candidates.shuffle();
+        order.shuffle();
+      end
+      for (int k = 0; k < PORTS; k++) begin
+        int p;
+        p = order[k];
+        if ($urandom_range(99) < result_pct) begin
+          for (int j = 0; j < candidates.size(); j++) begin
+            if (!used[j] && (p >= 2 || candidates[j] % 2 == p)) begin
+              int sr;
+              sr = candidates[j];
+              used[j] = 1'b1;
+              m_state[sr] = S_FILLED;
+              res_valid[p] = 1'b1;
+              res_slot[p] = sr[6:0];
+              res_kind[p] = m_kind[sr];
+              // don't-care fields of default and error results carry junk
+              res_nh[p] = (m_kind[sr] == KIND_MATCH) ? m_nh[sr] : 20'($urandom);
+              res_len[p] = (m_kind[sr] == KIND_MATCH) ? m_len[sr] : 7'($urandom);
+              break;
+            end
+          end
         end
       end
+      if (res_valid[0] && res_valid[1] && res_valid[2] && res_valid[3]) four_port_cycles++;
 
-      for (int p = 0; p < 3; p++) begin
-        if (res_valid[p] && res_slot[p] == 7'(rsp_seq % SLOTS) && !m_rsp_tvalid) begin
+      // head results at an empty output, and the slot after the head with them
+      head_slot = rsp_seq % SLOTS;
+      for (int p = 0; p < PORTS; p++) begin
+        if (res_valid[p] && res_slot[p] == 7'(head_slot) && !m_rsp_tvalid) begin
           head_due = 1'b1;
           head_port_bypasses[p]++;
+        end
+      end
+      if (head_due) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (res_valid[p] && res_slot[p] == 7'(head_slot + 1)) begin
+            pairs++;
+            pair_wait   = 2;
+            pair_target = (head_slot + 2) % SLOTS;
+            if (p < 2 && res_valid[1-p] && res_slot[1-p] == 7'(head_slot))
+              filter_pairs[head_slot%2]++;
+          end
         end
       end
 
@@ -313,10 +367,14 @@ module tb;
     last_stalled = 1'b0;
     head_due = 1'b0;
     head_bypasses = 0;
-    head_port_bypasses = '{0, 0, 0};
+    head_port_bypasses = '{0, 0, 0, 0};
+    pair_wait = 0;
+    pairs = 0;
+    filter_pairs = '{0, 0};
+    four_port_cycles = 0;
     for (int i = 0; i < SLOTS; i++) m_state[i] = S_FREE;
     req_rob_alloc_valid = 1'b0;
-    for (int p = 0; p < 3; p++) res_valid[p] = 1'b0;
+    for (int p = 0; p < PORTS; p++) res_valid[p] = 1'b0;
     m_rsp_tready = 1'b0;
     default_v4   = 20'h12345;
     default_v6   = 20'hABCDE;
@@ -377,7 +435,7 @@ module tb;
       fail("state left after reset");
     end
     req_rob_alloc_valid = 1'b0;
-    for (int p = 0; p < 3; p++) res_valid[p] = 1'b0;
+    for (int p = 0; p < PORTS; p++) res_valid[p] = 1'b0;
     for (int i = 0; i < SLOTS; i++) m_state[i] = S_FREE;
     credits = SLOTS;
     alloc_seq = 0;
@@ -389,6 +447,7 @@ module tb;
     stat_long_q.delete();
     last_stalled = 1'b0;
     head_due = 1'b0;
+    pair_wait = 0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     alloc_limit = 3000;
@@ -401,12 +460,18 @@ module tb;
     if (kinds_seen[0] == 0 || kinds_seen[1] == 0 || kinds_seen[2] == 0)
       fail("a result kind was never seen");
     if (head_bypasses == 0) fail("no head result arrived at an empty output");
-    // the filter stage's port and both lane ports reach the output in one cycle
-    for (int p = 0; p < 3; p++) begin
+    // every port reaches the output in one cycle
+    for (int p = 0; p < PORTS; p++) begin
       if (head_port_bypasses[p] == 0) fail($sformatf("port %0d never delivered a head result", p));
     end
-    $display("head results forwarded in one cycle: bf %0d, lane 0 %0d, lane 1 %0d",
-             head_port_bypasses[0], head_port_bypasses[1], head_port_bypasses[2]);
+    if (four_port_cycles == 0) fail("no cycle had results on all four ports");
+    if (filter_pairs[0] == 0 || filter_pairs[1] == 0)
+      fail("the filter ports never brought a head pair of each parity");
+    $display("head results forwarded in one cycle: bf0 %0d, bf1 %0d, lane 0 %0d, lane 1 %0d",
+             head_port_bypasses[0], head_port_bypasses[1], head_port_bypasses[2],
+             head_port_bypasses[3]);
+    $display("head pairs %0d (filter ports, even head %0d, odd head %0d), four-port cycles %0d",
+             pairs, filter_pairs[0], filter_pairs[1], four_port_cycles);
 
     if (errors == 0) begin
       $display("tb_rob: %0d responses checked", checked + responses);
