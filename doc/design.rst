@@ -99,12 +99,14 @@ the answer. A probe that found no clean match but read an uncorrectable
 entry ends the lookup with the error kind. The section "Probe loop" below
 gives the stages cycle by cycle.
 
-``jl_rob`` takes up to three results a cycle, fills in the family's
-default next hop, and releases the head slot when it is filled and the
-response channel is ready. A result for the head slot goes to the output
-register in the cycle it arrives, so ``m_rsp_tvalid`` rises the next cycle,
-whether the result came from ``jl_bf`` or from a probe lane. The slot's
-credit returns to ``jl_req`` when the response is accepted.
+``jl_rob`` takes up to four results a cycle, two from the filter stage
+(one for an even and one for an odd slot) and one from each probe lane. It
+fills in the family's default next hop and releases the head slot when it
+is filled and the response channel is ready. A result for the head slot
+goes to the output register in the cycle it arrives, so ``m_rsp_tvalid``
+rises the next cycle, whether the result came from ``jl_bf`` or from a
+probe lane. The slot's credit returns to ``jl_req`` when the response is
+accepted.
 
 Probe-work credits
 ~~~~~~~~~~~~~~~~~~
@@ -382,6 +384,18 @@ and the output is free. A slot that becomes the head with its result already
 stored leaves the cycle after the previous head, so release runs at one a
 cycle.
 
+The filter stage has one port for even slots and one for odd slots, and
+only the one of the head's parity can carry the head. ``jl_rob`` picks it
+with the low bit of its head register ahead of the compare, so the merge
+has four sources as it would with a single filter port: the stored head,
+the picked filter port and the two lanes. The filter ports come straight
+from registers and leave ``jl_rob`` 1,267 ps, so the pick costs nothing
+that matters, and the lane ports, which arrive 750 ps into the cycle, pass
+the same compare, decode and merge. For example, when the head is slot 6
+and the filter stage releases slots 6 and 7 together, slot 6 goes from
+``bf_rob0_*`` to the output register in that cycle, slot 7 is written into
+its slot from ``bf_rob1_*``, and it leaves in the next cycle.
+
 Timing of one probe
 ~~~~~~~~~~~~~~~~~~~
 
@@ -503,17 +517,38 @@ jl_bf to jl_prb
    holds a context per slot, so there is always room.
 
 Results into jl_rob
-   ``bf_rob_*``, ``prb_rob0_*`` and ``prb_rob1_*`` each carry ``valid``,
-   ``slot``, ``kind`` (``JL_KIND_MATCH``, ``_DEFAULT``, ``_ERROR``),
-   ``nh`` and ``len`` (7 bits). For DEFAULT and ERROR ``nh`` and ``len`` are
-   don't-care and ``jl_rob`` substitutes the default. The three ports never
-   name the same slot in one cycle and every slot is written exactly once
-   per allocation. ``prb_rob0_*`` and ``prb_rob1_*`` are not registered at
-   the sender: they come from the decision stage of the probe loop through
-   a few gates, so that a hit reaches the output register in its decision
-   cycle. ``rob_prb_head`` is the oldest allocated slot (the next
-   to release), used for age. ``rob_upd_pending`` has bit ``s`` set while
-   slot ``s`` is allocated and its result has not been written.
+   Four ports carry results. Each has ``valid``, ``slot``, ``kind``
+   (``JL_KIND_MATCH``, ``_DEFAULT``, ``_ERROR``), ``nh`` and ``len`` (7 bits).
+
+   .. list-table::
+      :header-rows: 1
+
+      * - ports
+        - slots
+        - driven from
+      * - ``bf_rob0_*``
+        - even
+        - the release register of ``jl_bf``
+      * - ``bf_rob1_*``
+        - odd
+        - the release register of ``jl_bf``
+      * - ``prb_rob0_*``
+        - even (lane 0)
+        - the decision stage of lane 0, through the fast-result select
+      * - ``prb_rob1_*``
+        - odd (lane 1)
+        - the decision stage of lane 1, through the fast-result select
+
+   For DEFAULT and ERROR ``nh`` and ``len`` are don't-care and ``jl_rob``
+   substitutes the default. No two ports name the same slot in one cycle,
+   and every slot is written exactly once per allocation. A filter result
+   must come on the port of its slot's parity, because each slot listens to
+   that filter port only. ``jl_rob`` takes a lane result for any slot. The
+   lane ports are not registered at the sender, so that a hit reaches the
+   output register in its decision cycle. ``rob_prb_head`` is the oldest
+   allocated slot (the next to release), used for age. ``rob_upd_pending``
+   has bit ``s`` set while slot ``s`` is allocated and its result has not
+   been written.
 
 Engine ports
    Each engine port is a request level with stable fields, held until the

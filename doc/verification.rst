@@ -95,8 +95,10 @@ lists is an error and fails the run.
      - statuses, relocations with every route always in one of its buckets,
        write order, fence, counter arithmetic, AXI rules, initialisation
    * - unit/rob, unit/csr
-     - in-order release under backpressure; every register, the seed window,
-       the error log, statistics, and the C header against the RTL map
+     - in-order release under backpressure with results on all four ports,
+       head results and head pairs released cycle by cycle; every register,
+       the seed window, the error log, statistics, and the C header against
+       the RTL map
    * - t_smoke
      - both families, short and long routes, /0, defaults, counter zeroing
    * - t_equal_low_bits
