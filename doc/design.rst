@@ -396,6 +396,15 @@ and the filter stage releases slots 6 and 7 together, slot 6 goes from
 ``bf_rob0_*`` to the output register in that cycle, slot 7 is written into
 its slot from ``bf_rob1_*``, and it leaves in the next cycle.
 
+Synthesis of ``jl_rob`` alone with the port budgets, on ideal clocks without
+buffering, gives a worst slack of -96 ps, at the write of a lane result into
+its slot. With one filter port it gave -98 ps, at the output buffer. The
+layout meets the clock with 73 ps at WC (50 ps with one filter port). The
+sign-off watches the path from the lane ports to the output buffer as
+``head_merge``, which keeps 205 ps at WC against 223 ps with one filter
+port. Its data arrives 3 ps later, and the rest of the difference is the
+setup time of another end register.
+
 Timing of one probe
 ~~~~~~~~~~~~~~~~~~~
 

@@ -148,8 +148,9 @@ Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 fakeram macros), both corners at 1,667 ps on extracted wires, every port
 at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
-to the RTL. `jl_rob`, `jl_csr`, `jl_idx` and `jl_prb` were laid out with
-these budgets and pass, on RTL revision 75ff4ec. The rows of `jl_req`,
+to the RTL. `jl_csr`, `jl_idx` and `jl_prb` were laid out with these
+budgets and pass, on RTL revision 75ff4ec, and `jl_rob` with its two
+filter ports on b9be160. The rows of `jl_req`,
 `jl_bf` and `jl_upd` are from revision a88d5d3 with the earlier budget of
 500 ps maximum and 50 ps minimum delay on every port, under which `jl_bf`
 misses setup at WC (see the known issues). The commits between the two
@@ -162,7 +163,7 @@ not read.
 | jl_idx | groups | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
 | jl_bf | 500 ps | 216,749 | 96 | 62,903 | 42% | -251.5 | 43.0 | 447.4 | 22.1 | 0 | 0 | equivalent | fail (setup at WC) |
 | jl_prb | groups | 155,280 | 96 | 53,859 | 42% | 39.6 | 51.7 | 137.3 | 18.3 | 0 | 0 | equivalent | pass |
-| jl_rob | groups | 31,059 | 0 | 4,275 | 43% | 50.3 | 49.8 | 159.0 | 9.6 | 0 | 0 | equivalent | pass |
+| jl_rob | groups | 31,423 | 0 | 4,286 | 43% | 73.4 | 70.1 | 167.7 | 20.3 | 0 | 0 | equivalent | pass |
 | jl_upd | 500 ps | 63,580 | 0 | 8,019 | 45% | 129.3 | 37.3 | 409.7 | 20.7 | 0 | 0 | equivalent | pass |
 | jl_csr | groups | 49,049 | 0 | 6,929 | 46% | 7.8 | 56.2 | 102.8 | 10.9 | 0 | 0 | equivalent | pass |
 
