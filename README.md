@@ -150,13 +150,14 @@ at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
 to the RTL. `jl_upd` and `jl_prb` were laid out with these budgets on RTL
 revision 130b93a, which has the update engine split into one module per
-step and the two lookup ports of the probe unit. `jl_rob`, `jl_csr` and
-`jl_idx` were laid out on revision 75ff4ec, and their RTL has not changed
-since. All five pass. The rows of `jl_req` and `jl_bf` are from revision
-a88d5d3 with the earlier budget of 500 ps maximum and 50 ps minimum delay
-on every port, under which `jl_bf` misses setup at WC (see the known
-issues). Between a88d5d3 and 75ff4ec only a bound checker in rtl/sva/
-changed, which synthesis does not read.
+step and the two lookup ports of the probe unit. `jl_rob` was laid out with
+its two filter ports on b9be160. `jl_csr` and `jl_idx` were laid out on
+revision 75ff4ec, and their RTL has not changed since. All five pass. The
+rows of `jl_req` and `jl_bf` are from revision a88d5d3 with the earlier
+budget of 500 ps maximum and 50 ps minimum delay on every port, under which
+`jl_bf` misses setup at WC (see the known issues). Between a88d5d3 and
+75ff4ec only a bound checker in rtl/sva/ changed, which synthesis does not
+read.
 
 | unit | port budgets | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -164,7 +165,7 @@ changed, which synthesis does not read.
 | jl_idx | groups | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
 | jl_bf | 500 ps | 216,749 | 96 | 62,903 | 42% | -251.5 | 43.0 | 447.4 | 22.1 | 0 | 0 | equivalent | fail (setup at WC) |
 | jl_prb | groups | 156,413 | 96 | 53,800 | 42% | 19.7 | 48.9 | 123.9 | 6.1 | 0 | 0 | equivalent | pass |
-| jl_rob | groups | 31,059 | 0 | 4,275 | 43% | 50.3 | 49.8 | 159.0 | 9.6 | 0 | 0 | equivalent | pass |
+| jl_rob | groups | 31,423 | 0 | 4,286 | 43% | 73.4 | 70.1 | 167.7 | 20.3 | 0 | 0 | equivalent | pass |
 | jl_upd | groups | 63,822 | 0 | 8,061 | 46% | 23.8 | 35.1 | 174.4 | 2.4 | 0 | 0 | equivalent | pass |
 | jl_csr | groups | 49,049 | 0 | 6,929 | 46% | 7.8 | 56.2 | 102.8 | 10.9 | 0 | 0 | equivalent | pass |
 
