@@ -1,10 +1,11 @@
 // Positive lengths of a released lookup, from its positive slots in rank
 // order. The rank of a queried length is the count of queried lengths in the
-// groups of eight above its own (base) plus those above it in its group.
+// groups of eight above its own (group_above) plus those above it in its
+// group.
 module jl_bf_poslen (
     input  wire [47:0] queried,
     input  wire [47:0] by_rank,
-    input  wire [29:0] base,
+    input  wire [35:0] group_above,
     output reg  [47:0] pos
 );
 
@@ -23,7 +24,6 @@ module jl_bf_poslen (
   integer               j;
   integer               k;
 
-  reg     [ RANK_W-1:0] pl_base;
   // the shifted slots, of which the low eight are used
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [  SEG_W-1:0] pl_shifted;
@@ -35,8 +35,7 @@ module jl_bf_poslen (
   // are never selected.
   always @* begin
     for (g = 0; g < NGROUP; g = g + 1) begin
-      pl_base = (g == NGROUP - 1) ? {RANK_W{1'b0}} : base[g*RANK_W+:RANK_W];
-      pl_shifted = {{GROUP{1'b0}}, by_rank} >> pl_base;
+      pl_shifted = {{GROUP{1'b0}}, by_rank} >> group_above[g*RANK_W+:RANK_W];
       pl_seg = pl_shifted[GROUP-1:0];
       for (j = 0; j < GROUP; j = j + 1) begin
         pl_local = {LOCAL_W{1'b0}};

@@ -104,12 +104,15 @@ localparam JL_BF_WORD_AW_MAX = 12;
 
 // filter stage: query stream, lanes, bank queues and reassembly ring
 localparam JL_BF_LANES = 32;
-localparam JL_BF_LANE_ROWS = 10;
+localparam JL_BF_LANE_ROWS = 16;
 localparam JL_BF_QDEPTH = 6;
 localparam JL_BF_RA_AW = 6;
-localparam JL_BF_TAG_W = 9;
+localparam JL_BF_RA_SLOTS = 16;
+localparam JL_BF_RA_SLOT_W = 4;
+localparam JL_BF_MAX_SPAN = 3;
+localparam JL_BF_TAG_W = 10;
 localparam JL_BF_POS_W = 10;
-localparam JL_BF_QUERY_W = 62;
+localparam JL_BF_QUERY_W = 63;
 localparam JL_BF_QUERY_TAG_LSB = 53;
 
 // filter credits held by jl_req: query credits for places in the lanes,
@@ -119,9 +122,9 @@ localparam JL_BF_QCREDIT_MIN = 48;
 localparam JL_BF_QRESERVE_V4 = 16;
 localparam JL_BF_QRESERVE_V6 = 48;
 localparam JL_BF_ECREDITS = 1 << JL_BF_RA_AW;
-localparam JL_BF_ECREDIT_MIN = 6;
-localparam JL_BF_ERESERVE_V4 = 2;
-localparam JL_BF_ERESERVE_V6 = 6;
+localparam JL_BF_ECREDIT_MIN = 3;
+localparam JL_BF_ERESERVE_V4 = 1;
+localparam JL_BF_ERESERVE_V6 = 3;
 
 // hash table geometry
 localparam JL_HT_BANKS = 8;
