@@ -7,7 +7,7 @@
 // write takes the RAM in a cycle without a read, or at once when urgent.
 module jl_bf_bank #(
     parameter BF_WORD_AW = 12,
-    parameter TAG_W = 9,
+    parameter TAG_W = 10,
     parameter DEPTH = 6
 ) (
     input wire clk,
@@ -105,14 +105,15 @@ module jl_bf_bank #(
   end
 
   assign bk_any_wait = |bk_wait;
-  assign bk_cand = bk_any_wait || in_valid[0];
+  assign bk_cand = bk_any_wait || (in_valid != 2'b00);
   assign bk_read_ok = bk_one_left && !init_go;
   assign wr_claim = wr_req && !init_go && (!bk_cand || !bk_one_left || wr_urgent);
   assign bk_read = bk_cand && bk_read_ok && !wr_claim;
   assign ram_en = init_go || wr_claim || bk_read;
   assign ram_we = init_go || wr_claim;
 
-  // word to read: the oldest waiting query, else the first incoming one
+  // Word to read: the oldest waiting query, else the first incoming one.
+  // The ports serve the even and the odd lanes, so port 1 can come alone.
   always @* begin
     bk_pick_word = {BF_WORD_AW{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -127,7 +128,7 @@ module jl_bf_bank #(
       end
     end
     if (!bk_any_wait) begin
-      bk_pick_word = in_word[0+:BF_WORD_AW];
+      bk_pick_word = in_valid[0] ? in_word[0+:BF_WORD_AW] : in_word[BF_WORD_AW+:BF_WORD_AW];
     end
   end
 
