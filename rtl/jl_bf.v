@@ -3,9 +3,10 @@
 // lookup, cut into 32 lanes. Each lane issues its head to the head's bank,
 // a single-port RAM of 64-bit words with even parity, which reads one word a
 // cycle for every query waiting on it. The answers are collected per lookup
-// in arrival order, and the lookup goes to jl_prb when a length tested
-// positive, or to jl_rob when none did. A lookup that repeats the one before
-// it issues no query and takes that lookup's answers.
+// in arrival order, and up to two lookups a cycle leave, each on the port of
+// its slot's parity: to jl_prb when a length tested positive, or to jl_rob
+// when none did. A lookup that repeats the one before it issues no query and
+// takes that lookup's answers.
 module jl_bf #(
     parameter BF_WORD_AW = 12
 ) (
@@ -25,24 +26,37 @@ module jl_bf #(
     input wire [       47:0] idx_bf_mask,
     input wire               idx_bf_uncorrectable,
 
-    output reg  [6:0] bf_req_pcredit_ret,
-    output wire [8:0] bf_req_qcredit_ret,
-    output wire [3:0] bf_req_ecredit_ret,
+    output reg [6:0] bf_req_pcredit_ret,
+    output reg [8:0] bf_req_qcredit_ret,
+    output reg [3:0] bf_req_ecredit_ret,
 
-    output wire        bf_prb_valid,
-    output wire [ 6:0] bf_prb_slot,
-    output wire        bf_prb_family,
-    output wire [63:0] bf_prb_prefix,
-    output wire [47:0] bf_prb_pos,
-    output wire        bf_prb_short_valid,
-    output wire [ 4:0] bf_prb_short_len,
-    output wire [19:0] bf_prb_short_nh,
+    output wire        bf_prb0_valid,
+    output wire [ 6:0] bf_prb0_slot,
+    output wire        bf_prb0_family,
+    output wire [63:0] bf_prb0_prefix,
+    output wire [47:0] bf_prb0_pos,
+    output wire        bf_prb0_short_valid,
+    output wire [ 4:0] bf_prb0_short_len,
+    output wire [19:0] bf_prb0_short_nh,
+    output wire        bf_prb1_valid,
+    output wire [ 6:0] bf_prb1_slot,
+    output wire        bf_prb1_family,
+    output wire [63:0] bf_prb1_prefix,
+    output wire [47:0] bf_prb1_pos,
+    output wire        bf_prb1_short_valid,
+    output wire [ 4:0] bf_prb1_short_len,
+    output wire [19:0] bf_prb1_short_nh,
 
-    output wire        bf_rob_valid,
-    output wire [ 6:0] bf_rob_slot,
-    output wire [ 1:0] bf_rob_kind,
-    output wire [19:0] bf_rob_nh,
-    output wire [ 6:0] bf_rob_len,
+    output wire        bf_rob0_valid,
+    output wire [ 6:0] bf_rob0_slot,
+    output wire [ 1:0] bf_rob0_kind,
+    output wire [19:0] bf_rob0_nh,
+    output wire [ 6:0] bf_rob0_len,
+    output wire        bf_rob1_valid,
+    output wire [ 6:0] bf_rob1_slot,
+    output wire [ 1:0] bf_rob1_kind,
+    output wire [19:0] bf_rob1_nh,
+    output wire [ 6:0] bf_rob1_len,
 
     input  wire                  upd_bf_init_req,
     output reg                   bf_upd_init_done,
@@ -62,7 +76,7 @@ module jl_bf #(
 
     output reg  [6:0] bf_stat_queries,
     output wire [6:0] bf_stat_positives,
-    output wire       bf_stat_bypass
+    output reg  [1:0] bf_stat_bypass
 );
 
   // the shared list holds every unit's constants
@@ -73,19 +87,20 @@ module jl_bf #(
   // unit sizes
   localparam RA_AW = JL_BF_RA_AW;
   localparam RA_DEPTH = 1 << RA_AW;
-  localparam TAG_W = RA_AW + 3;
+  localparam TAG_W = RA_AW + JL_BF_RA_SLOT_W;
   localparam QUERY_W = JL_BF_QUERY_W;
   localparam LANES = JL_BF_LANES;
   localparam NPORT = 2 * JL_BF_BANKS;
   localparam NANS = JL_BF_BANKS;
   localparam QDEPTH = JL_BF_QDEPTH;
   localparam SPACE_W = 3;
-  localparam COUNT_W = 4;
+  localparam COUNT_W = 5;
   localparam BITS_W = JL_BF_K * JL_BF_BIT_W;
   localparam RAM_W = JL_BF_WORD_W + 1;
   localparam WORDS = 1 << BF_WORD_AW;
   localparam [BF_WORD_AW-1:0] LAST_WORD = WORDS - 1;
   localparam CTX_W = 99;
+  localparam ABOVE_W = 36;
 
   // engine port states
   localparam [1:0] INIT_IDLE = 2'd0;
@@ -113,9 +128,10 @@ module jl_bf #(
   wire                          bf_pk_follow;
   wire    [       JL_NLONG-1:0] bf_pk_queried;
   wire    [          CTX_W-1:0] bf_pk_ctx;
+  wire    [        ABOVE_W-1:0] bf_pk_group_above;
   wire    [                6:0] bf_pk_pcredit;
   wire    [                5:0] bf_pk_qcredit;
-  wire    [                2:0] bf_pk_ecredit;
+  wire    [                1:0] bf_pk_ecredit;
 
   assign bf_in_valid = req_bf_valid && idx_bf_valid;
 
@@ -146,9 +162,10 @@ module jl_bf #(
       .pk_follow_q     (bf_pk_follow),
       .pk_queried_q    (bf_pk_queried),
       .pk_ctx_q        (bf_pk_ctx),
+      .pk_group_above_q(bf_pk_group_above),
       .pk_pcredit_q    (bf_pk_pcredit),
-      .pk_qcredit_q    (bf_pk_qcredit),
-      .pk_ecredit_q    (bf_pk_ecredit)
+      .pk_qcredit      (bf_pk_qcredit),
+      .pk_ecredit      (bf_pk_ecredit)
   );
 
   // lanes
@@ -176,7 +193,7 @@ module jl_bf #(
       .head_query   (bf_head_query),
       .head_pop     (bf_head_pop),
       .oldest_lane_q(bf_oldest_lane),
-      .qcredit_ret_q(bf_lane_qcredit),
+      .qcredit_ret  (bf_lane_qcredit),
       .lane_count   (bf_lane_count)
   );
 
@@ -349,79 +366,96 @@ module jl_bf #(
   endgenerate
 
   // reassembly
-  wire [           6:0] bf_rel_credit;
-  wire [           3:0] bf_rel_ecredit;
+  wire [            6:0] bf_rel_credit;
+  wire [            3:0] bf_rel_ecredit;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       RA_AW:0] bf_ra_occupancy;
-  wire [RA_DEPTH*8-1:0] bf_ra_pending;
-  wire                  bf_ra_pair;
+  wire [        RA_AW:0] bf_ra_occupancy;
+  wire [RA_DEPTH*16-1:0] bf_ra_pending;
+  wire                   bf_ra_pair;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jl_bf_reasm #(
       .RA_AW(RA_AW)
   ) u_reasm (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (bf_pk_valid),
-      .alloc_entry      (bf_pk_entry),
-      .alloc_span       (bf_pk_span),
-      .alloc_total      (bf_pk_total),
-      .alloc_follow     (bf_pk_follow),
-      .alloc_queried    (bf_pk_queried),
-      .alloc_ctx        (bf_pk_ctx),
-      .ans_valid        (bf_ans_valid),
-      .ans_pos          (bf_ans_pos),
-      .ans_tag          (bf_ans_tag),
-      .prb_valid_q      (bf_prb_valid),
-      .prb_slot_q       (bf_prb_slot),
-      .prb_family_q     (bf_prb_family),
-      .prb_prefix_q     (bf_prb_prefix),
-      .prb_pos_q        (bf_prb_pos),
-      .prb_short_valid_q(bf_prb_short_valid),
-      .prb_short_len_q  (bf_prb_short_len),
-      .prb_short_nh_q   (bf_prb_short_nh),
-      .rob_valid_q      (bf_rob_valid),
-      .rob_slot_q       (bf_rob_slot),
-      .rob_kind_q       (bf_rob_kind),
-      .rob_nh_q         (bf_rob_nh),
-      .rob_len_q        (bf_rob_len),
-      .credit_ret_q     (bf_rel_credit),
-      .ecredit_ret_q    (bf_rel_ecredit),
-      .stat_positives_q (bf_stat_positives),
-      .occupancy        (bf_ra_occupancy),
-      .pair             (bf_ra_pair),
-      .pending          (bf_ra_pending)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (bf_pk_valid),
+      .alloc_entry       (bf_pk_entry),
+      .alloc_span        (bf_pk_span),
+      .alloc_total       (bf_pk_total),
+      .alloc_follow      (bf_pk_follow),
+      .alloc_queried     (bf_pk_queried),
+      .alloc_group_above (bf_pk_group_above),
+      .alloc_ctx         (bf_pk_ctx),
+      .ans_valid         (bf_ans_valid),
+      .ans_pos           (bf_ans_pos),
+      .ans_tag           (bf_ans_tag),
+      .prb0_valid_q      (bf_prb0_valid),
+      .prb0_slot_q       (bf_prb0_slot),
+      .prb0_family_q     (bf_prb0_family),
+      .prb0_prefix_q     (bf_prb0_prefix),
+      .prb0_pos_q        (bf_prb0_pos),
+      .prb0_short_valid_q(bf_prb0_short_valid),
+      .prb0_short_len_q  (bf_prb0_short_len),
+      .prb0_short_nh_q   (bf_prb0_short_nh),
+      .prb1_valid_q      (bf_prb1_valid),
+      .prb1_slot_q       (bf_prb1_slot),
+      .prb1_family_q     (bf_prb1_family),
+      .prb1_prefix_q     (bf_prb1_prefix),
+      .prb1_pos_q        (bf_prb1_pos),
+      .prb1_short_valid_q(bf_prb1_short_valid),
+      .prb1_short_len_q  (bf_prb1_short_len),
+      .prb1_short_nh_q   (bf_prb1_short_nh),
+      .rob0_valid_q      (bf_rob0_valid),
+      .rob0_slot_q       (bf_rob0_slot),
+      .rob0_kind_q       (bf_rob0_kind),
+      .rob0_nh_q         (bf_rob0_nh),
+      .rob0_len_q        (bf_rob0_len),
+      .rob1_valid_q      (bf_rob1_valid),
+      .rob1_slot_q       (bf_rob1_slot),
+      .rob1_kind_q       (bf_rob1_kind),
+      .rob1_nh_q         (bf_rob1_nh),
+      .rob1_len_q        (bf_rob1_len),
+      .credit_ret        (bf_rel_credit),
+      .ecredit_ret       (bf_rel_ecredit),
+      .stat_positives_q  (bf_stat_positives),
+      .occupancy         (bf_ra_occupancy),
+      .pair              (bf_ra_pair),
+      .pending           (bf_ra_pending)
   );
 
-  assign bf_stat_bypass = bf_rob_valid;
+  always @* begin
+    bf_stat_bypass = {1'b0, bf_rob0_valid} + {1'b0, bf_rob1_valid};
+  end
 
-  // Credit returns. Two releases and an arrival can return more probe-work
-  // credits than the port carries in one cycle, so the excess waits a cycle.
-  // The query and entry returns are sums of two registers and always fit
-  // their ports. They are not registered again, because every register in
-  // the credit loop holds each reservation a cycle longer, and one more
-  // would make a stream of half IPv6 lookups stall on query credits.
-  reg  [7:0] bf_credit_owed_q;
-  wire [8:0] bf_credit_sum;
-  wire       bf_credit_over;
-  wire [5:0] bf_pk_qsurplus;
-  wire [2:0] bf_pk_esurplus;
+  // Credit returns, registered once. The query and entry surpluses of the
+  // arriving lookup, the lanes' return and the release returns are summed
+  // in the cycle they are known, because every register on the credit loop
+  // holds each reservation a cycle longer. Two releases and an arrival can
+  // return up to 144 probe-work credits, more than the port carries, so the
+  // excess waits in a carry that can hold the whole pool.
+  localparam CARRY_W = 10;
+  localparam [CARRY_W-1:0] PRET_MAX = 10'd127;
 
-  assign bf_credit_sum = {2'b00, bf_pk_pcredit} + {2'b00, bf_rel_credit} + {1'b0, bf_credit_owed_q};
-  assign bf_credit_over = (bf_credit_sum > 9'd127);
-  assign bf_pk_qsurplus = bf_pk_valid ? bf_pk_qcredit : 6'd0;
-  assign bf_pk_esurplus = bf_pk_valid ? bf_pk_ecredit : 3'd0;
-  assign bf_req_qcredit_ret = {3'b000, bf_pk_qsurplus} + bf_lane_qcredit;
-  assign bf_req_ecredit_ret = {1'b0, bf_pk_esurplus} + bf_rel_ecredit;
+  reg  [CARRY_W-1:0] bf_pcredit_carry_q;
+  wire [CARRY_W-1:0] bf_pcredit_sum;
+  wire               bf_pcredit_over;
+
+  assign bf_pcredit_sum  = {3'b000, bf_pk_pcredit} + {3'b000, bf_rel_credit} + bf_pcredit_carry_q;
+  assign bf_pcredit_over = (bf_pcredit_sum > PRET_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bf_req_pcredit_ret <= 7'd0;
-      bf_credit_owed_q   <= 8'd0;
+      bf_req_qcredit_ret <= 9'd0;
+      bf_req_ecredit_ret <= 4'd0;
+      bf_pcredit_carry_q <= {CARRY_W{1'b0}};
     end else begin
-      bf_req_pcredit_ret <= bf_credit_over ? 7'd127 : bf_credit_sum[6:0];
-      bf_credit_owed_q   <= bf_credit_over ? bf_credit_sum[7:0] - 8'd127 : 8'd0;
+      bf_req_pcredit_ret <= bf_pcredit_over ? PRET_MAX[6:0] : bf_pcredit_sum[6:0];
+      bf_pcredit_carry_q <= bf_pcredit_over ? bf_pcredit_sum - PRET_MAX : {CARRY_W{1'b0}};
+      bf_req_qcredit_ret <= {3'b000, bf_pk_qcredit} + bf_lane_qcredit;
+      bf_req_ecredit_ret <= {2'b00, bf_pk_ecredit} + bf_rel_ecredit;
     end
   end
 

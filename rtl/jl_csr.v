@@ -72,7 +72,7 @@ module jl_csr (
     input wire       req_stat_stall_buf,
     input wire [6:0] bf_stat_queries,
     input wire [6:0] bf_stat_positives,
-    input wire       bf_stat_bypass,
+    input wire [1:0] bf_stat_bypass,
     input wire [1:0] prb_stat_probes,
     input wire [1:0] prb_stat_misses,
     input wire       rob_stat_rsp,

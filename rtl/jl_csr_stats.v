@@ -17,7 +17,7 @@ module jl_csr_stats (
     // filter
     input wire [6:0] bf_stat_queries,
     input wire [6:0] bf_stat_positives,
-    input wire       bf_stat_bypass,
+    input wire [1:0] bf_stat_bypass,
 
     // probes
     input wire [1:0] prb_stat_probes,
@@ -171,7 +171,7 @@ module jl_csr_stats (
         ST_HT_UNCORR: stats_inc[n] = stats_ht_uncorr;
         ST_PARITY: stats_inc[n] = stats_parity;
         ST_MEM: stats_inc[n] = {4'd0, log_mem};
-        ST_BYPASS: stats_inc[n] = stats_bit(bf_stat_bypass);
+        ST_BYPASS: stats_inc[n] = {{(ST_INC_W - 2) {1'b0}}, bf_stat_bypass};
         ST_DROP: stats_inc[n] = stats_drops;
         ST_REBUILD: stats_inc[n] = stats_bit(upd_stat_rebuild);
         default: begin
