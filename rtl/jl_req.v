@@ -64,7 +64,8 @@ module jl_req (
   localparam HW = JL_H_BF_W;
   localparam GROUP = 16;
   localparam CNT_W = 8;
-  localparam QFREE_W = 9;
+  localparam QFREE_W = 10;
+  localparam QRET_W = 9;
   localparam EFREE_W = JL_BF_RA_AW + 1;
   localparam ERET_W = 4;
   localparam [QFREE_W-1:0] QCREDITS = JL_BF_QCREDITS;
@@ -164,7 +165,7 @@ module jl_req (
     end else begin
       req_inflight_q <= req_inflight_q + {{(CNT_W - 1) {1'b0}}, req_accept} -
           {{(CNT_W - 1) {1'b0}}, rob_req_free_valid};
-      req_qfree_q <= req_qfree_q - req_qtake + bf_req_qcredit_ret;
+      req_qfree_q <= req_qfree_q - req_qtake + {{(QFREE_W - QRET_W) {1'b0}}, bf_req_qcredit_ret};
       req_efree_q <= req_efree_q - req_etake + {{(EFREE_W - ERET_W) {1'b0}}, bf_req_ecredit_ret};
       req_outstanding_q <= req_outstanding_next;
       req_ret_q <= {2'b00, bf_req_pcredit_ret} + {1'b0, prb_req_pcredit_ret};
