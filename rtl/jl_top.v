@@ -146,21 +146,34 @@ module jl_top #(
   wire                               idx_bf_uncorrectable;
 
   // lookups with positive lengths into jl_prb
-  wire                               bf_prb_valid;
-  wire [              JL_SLOT_W-1:0] bf_prb_slot;
-  wire                               bf_prb_family;
-  wire [               JL_PFX_W-1:0] bf_prb_prefix;
-  wire [               JL_NLONG-1:0] bf_prb_pos;
-  wire                               bf_prb_short_valid;
-  wire [              JL_SLEN_W-1:0] bf_prb_short_len;
-  wire [                JL_NH_W-1:0] bf_prb_short_nh;
+  wire                               bf_prb0_valid;
+  wire [              JL_SLOT_W-1:0] bf_prb0_slot;
+  wire                               bf_prb0_family;
+  wire [               JL_PFX_W-1:0] bf_prb0_prefix;
+  wire [               JL_NLONG-1:0] bf_prb0_pos;
+  wire                               bf_prb0_short_valid;
+  wire [              JL_SLEN_W-1:0] bf_prb0_short_len;
+  wire [                JL_NH_W-1:0] bf_prb0_short_nh;
+  wire                               bf_prb1_valid;
+  wire [              JL_SLOT_W-1:0] bf_prb1_slot;
+  wire                               bf_prb1_family;
+  wire [               JL_PFX_W-1:0] bf_prb1_prefix;
+  wire [               JL_NLONG-1:0] bf_prb1_pos;
+  wire                               bf_prb1_short_valid;
+  wire [              JL_SLEN_W-1:0] bf_prb1_short_len;
+  wire [                JL_NH_W-1:0] bf_prb1_short_nh;
 
   // results into jl_rob
-  wire                               bf_rob_valid;
-  wire [              JL_SLOT_W-1:0] bf_rob_slot;
-  wire [              JL_KIND_W-1:0] bf_rob_kind;
-  wire [                JL_NH_W-1:0] bf_rob_nh;
-  wire [               JL_LEN_W-1:0] bf_rob_len;
+  wire                               bf_rob0_valid;
+  wire [              JL_SLOT_W-1:0] bf_rob0_slot;
+  wire [              JL_KIND_W-1:0] bf_rob0_kind;
+  wire [                JL_NH_W-1:0] bf_rob0_nh;
+  wire [               JL_LEN_W-1:0] bf_rob0_len;
+  wire                               bf_rob1_valid;
+  wire [              JL_SLOT_W-1:0] bf_rob1_slot;
+  wire [              JL_KIND_W-1:0] bf_rob1_kind;
+  wire [                JL_NH_W-1:0] bf_rob1_nh;
+  wire [               JL_LEN_W-1:0] bf_rob1_len;
   wire                               prb_rob0_valid;
   wire [              JL_SLOT_W-1:0] prb_rob0_slot;
   wire [              JL_KIND_W-1:0] prb_rob0_kind;
@@ -241,7 +254,7 @@ module jl_top #(
   wire                               req_stat_stall_buf;
   wire [                        6:0] bf_stat_queries;
   wire [                        6:0] bf_stat_positives;
-  wire                               bf_stat_bypass;
+  wire [                        1:0] bf_stat_bypass;
   wire [                        1:0] prb_stat_probes;
   wire [                        1:0] prb_stat_misses;
   wire                               rob_stat_rsp;
@@ -361,19 +374,32 @@ module jl_top #(
       .bf_req_pcredit_ret  (bf_req_pcredit_ret),
       .bf_req_qcredit_ret  (bf_req_qcredit_ret),
       .bf_req_ecredit_ret  (bf_req_ecredit_ret),
-      .bf_prb_valid        (bf_prb_valid),
-      .bf_prb_slot         (bf_prb_slot),
-      .bf_prb_family       (bf_prb_family),
-      .bf_prb_prefix       (bf_prb_prefix),
-      .bf_prb_pos          (bf_prb_pos),
-      .bf_prb_short_valid  (bf_prb_short_valid),
-      .bf_prb_short_len    (bf_prb_short_len),
-      .bf_prb_short_nh     (bf_prb_short_nh),
-      .bf_rob_valid        (bf_rob_valid),
-      .bf_rob_slot         (bf_rob_slot),
-      .bf_rob_kind         (bf_rob_kind),
-      .bf_rob_nh           (bf_rob_nh),
-      .bf_rob_len          (bf_rob_len),
+      .bf_prb0_valid       (bf_prb0_valid),
+      .bf_prb0_slot        (bf_prb0_slot),
+      .bf_prb0_family      (bf_prb0_family),
+      .bf_prb0_prefix      (bf_prb0_prefix),
+      .bf_prb0_pos         (bf_prb0_pos),
+      .bf_prb0_short_valid (bf_prb0_short_valid),
+      .bf_prb0_short_len   (bf_prb0_short_len),
+      .bf_prb0_short_nh    (bf_prb0_short_nh),
+      .bf_prb1_valid       (bf_prb1_valid),
+      .bf_prb1_slot        (bf_prb1_slot),
+      .bf_prb1_family      (bf_prb1_family),
+      .bf_prb1_prefix      (bf_prb1_prefix),
+      .bf_prb1_pos         (bf_prb1_pos),
+      .bf_prb1_short_valid (bf_prb1_short_valid),
+      .bf_prb1_short_len   (bf_prb1_short_len),
+      .bf_prb1_short_nh    (bf_prb1_short_nh),
+      .bf_rob0_valid       (bf_rob0_valid),
+      .bf_rob0_slot        (bf_rob0_slot),
+      .bf_rob0_kind        (bf_rob0_kind),
+      .bf_rob0_nh          (bf_rob0_nh),
+      .bf_rob0_len         (bf_rob0_len),
+      .bf_rob1_valid       (bf_rob1_valid),
+      .bf_rob1_slot        (bf_rob1_slot),
+      .bf_rob1_kind        (bf_rob1_kind),
+      .bf_rob1_nh          (bf_rob1_nh),
+      .bf_rob1_len         (bf_rob1_len),
       .upd_bf_init_req     (upd_bf_init_req),
       .bf_upd_init_done    (bf_upd_init_done),
       .upd_bf_wr_req       (upd_bf_wr_req),
@@ -399,14 +425,22 @@ module jl_top #(
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .csr_seed           (csr_seed),
-      .bf_prb_valid       (bf_prb_valid),
-      .bf_prb_slot        (bf_prb_slot),
-      .bf_prb_family      (bf_prb_family),
-      .bf_prb_prefix      (bf_prb_prefix),
-      .bf_prb_pos         (bf_prb_pos),
-      .bf_prb_short_valid (bf_prb_short_valid),
-      .bf_prb_short_len   (bf_prb_short_len),
-      .bf_prb_short_nh    (bf_prb_short_nh),
+      .bf_prb0_valid      (bf_prb0_valid),
+      .bf_prb0_slot       (bf_prb0_slot),
+      .bf_prb0_family     (bf_prb0_family),
+      .bf_prb0_prefix     (bf_prb0_prefix),
+      .bf_prb0_pos        (bf_prb0_pos),
+      .bf_prb0_short_valid(bf_prb0_short_valid),
+      .bf_prb0_short_len  (bf_prb0_short_len),
+      .bf_prb0_short_nh   (bf_prb0_short_nh),
+      .bf_prb1_valid      (bf_prb1_valid),
+      .bf_prb1_slot       (bf_prb1_slot),
+      .bf_prb1_family     (bf_prb1_family),
+      .bf_prb1_prefix     (bf_prb1_prefix),
+      .bf_prb1_pos        (bf_prb1_pos),
+      .bf_prb1_short_valid(bf_prb1_short_valid),
+      .bf_prb1_short_len  (bf_prb1_short_len),
+      .bf_prb1_short_nh   (bf_prb1_short_nh),
       .rob_prb_head       (rob_prb_head),
       .prb_rob0_valid     (prb_rob0_valid),
       .prb_rob0_slot      (prb_rob0_slot),
@@ -445,11 +479,16 @@ module jl_top #(
       .req_rob_alloc_slot  (req_rob_alloc_slot),
       .req_rob_alloc_tag   (req_rob_alloc_tag),
       .req_rob_alloc_family(req_rob_alloc_family),
-      .bf_rob_valid        (bf_rob_valid),
-      .bf_rob_slot         (bf_rob_slot),
-      .bf_rob_kind         (bf_rob_kind),
-      .bf_rob_nh           (bf_rob_nh),
-      .bf_rob_len          (bf_rob_len),
+      .bf_rob0_valid       (bf_rob0_valid),
+      .bf_rob0_slot        (bf_rob0_slot),
+      .bf_rob0_kind        (bf_rob0_kind),
+      .bf_rob0_nh          (bf_rob0_nh),
+      .bf_rob0_len         (bf_rob0_len),
+      .bf_rob1_valid       (bf_rob1_valid),
+      .bf_rob1_slot        (bf_rob1_slot),
+      .bf_rob1_kind        (bf_rob1_kind),
+      .bf_rob1_nh          (bf_rob1_nh),
+      .bf_rob1_len         (bf_rob1_len),
       .prb_rob0_valid      (prb_rob0_valid),
       .prb_rob0_slot       (prb_rob0_slot),
       .prb_rob0_kind       (prb_rob0_kind),
