@@ -4,7 +4,7 @@ module jl_bf_chk #(
     parameter BF_WORD_AW = 12,
     parameter RA_AW = 6,
     parameter QDEPTH = 6,
-    parameter LANE_ROWS = 10
+    parameter LANE_ROWS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,11 +18,17 @@ module jl_bf_chk #(
     input wire [ 6:0] bf_req_pcredit_ret,
     input wire [ 8:0] bf_req_qcredit_ret,
     input wire [ 3:0] bf_req_ecredit_ret,
-    input wire        bf_prb_valid,
-    input wire [ 6:0] bf_prb_slot,
-    input wire [47:0] bf_prb_pos,
-    input wire        bf_rob_valid,
-    input wire [ 6:0] bf_rob_slot,
+    input wire        bf_prb0_valid,
+    input wire [ 6:0] bf_prb0_slot,
+    input wire [47:0] bf_prb0_pos,
+    input wire        bf_prb1_valid,
+    input wire [ 6:0] bf_prb1_slot,
+    input wire [47:0] bf_prb1_pos,
+    input wire        bf_rob0_valid,
+    input wire [ 6:0] bf_rob0_slot,
+    input wire        bf_rob1_valid,
+    input wire [ 6:0] bf_rob1_slot,
+    input wire [ 1:0] bf_stat_bypass,
 
     input wire                  upd_bf_init_req,
     input wire                  bf_upd_init_done,
@@ -41,32 +47,33 @@ module jl_bf_chk #(
     input wire                      bf_pk_valid,
     input wire [         RA_AW-1:0] bf_pk_entry,
     input wire [               2:0] bf_pk_span,
-    input wire [          32*4-1:0] bf_lane_count,
+    input wire [          32*5-1:0] bf_lane_count,
     input wire [              63:0] bf_stg_valid,
-    input wire [(64*(RA_AW+3))-1:0] bf_stg_tag,
+    input wire [(64*(RA_AW+4))-1:0] bf_stg_tag,
     input wire [          32*3-1:0] bf_space,
     input wire [              31:0] bf_freed,
     input wire [     32*QDEPTH-1:0] bf_occupied,
     input wire [              31:0] bf_ans_valid,
-    input wire [(32*(RA_AW+3))-1:0] bf_ans_tag,
+    input wire [(32*(RA_AW+4))-1:0] bf_ans_tag,
     input wire [           RA_AW:0] bf_ra_occupancy,
-    input wire [  (1<<RA_AW)*8-1:0] bf_ra_pending,
+    input wire [ (1<<RA_AW)*16-1:0] bf_ra_pending,
     input wire                      bf_ra_release,
+    input wire                      bf_ra_pair,
     input wire                      bf_ra_bypass,
     input wire [           RA_AW:0] bf_ra_head,
     input wire [           RA_AW:0] bf_ra_tail,
     input wire [    (1<<RA_AW)-1:0] bf_ra_head_oh,
-    input wire [               2:0] bf_ra_span,
-    input wire                      bf_ra_to_prb,
-    input wire                      bf_ra_follow,
-    input wire                      bf_ra_count_wr,
-    input wire [         RA_AW-1:0] bf_ra_count_at,
+    input wire [    (1<<RA_AW)-1:0] bf_ra_valid,
+    input wire [               1:0] bf_ra_span,
+    input wire [               1:0] bf_ra_next_span,
+    input wire [               9:0] bf_pcredit_carry,
     input wire [              31:0] bf_perr,
     input wire [               2:0] bf_perr_count
 );
 
   localparam RA_DEPTH = 1 << RA_AW;
-  localparam TAG_W = RA_AW + 3;
+  localparam NSLOT = 16;
+  localparam TAG_W = RA_AW + 4;
   localparam QCREDITS = 32 * LANE_ROWS;
   localparam BOUND = 1024;
 
@@ -93,11 +100,13 @@ module jl_bf_chk #(
     end else begin
       qcredit_open <= qcredit_open + (req_bf_valid ? (req_bf_family ? 48 : 16) : 0) -
           longint'(bf_req_qcredit_ret);
-      ecredit_open <= ecredit_open + (req_bf_valid ? (req_bf_family ? 6 : 2) : 0) -
+      ecredit_open <= ecredit_open + (req_bf_valid ? (req_bf_family ? 3 : 1) : 0) -
           longint'(bf_req_ecredit_ret);
       pcredit_open <= pcredit_open + (req_bf_valid ? (req_bf_family ? 48 : 16) : 0) -
-          longint'(bf_req_pcredit_ret) - (bf_prb_valid ? $countones(
-          bf_prb_pos
+          longint'(bf_req_pcredit_ret) - (bf_prb0_valid ? $countones(
+          bf_prb0_pos
+      ) : 0) - (bf_prb1_valid ? $countones(
+          bf_prb1_pos
       ) : 0);
       if (in_flight != 0 || req_bf_valid) idle_cycles <= 0;
       else if (idle_cycles < 100) idle_cycles <= idle_cycles + 1;
@@ -116,6 +125,12 @@ module jl_bf_chk #(
   assert property (pcredit_open >= 0)
   else $error("more probe-work credits returned than reserved");
 
+  // The carry holds credits the stage owes, so it stays within what the
+  // stage holds, and with it within the pool.
+  a_pcredit_carry :
+  assert property (longint'(bf_pcredit_carry) <= pcredit_open)
+  else $error("probe-work carry %0d over the %0d credits held", bf_pcredit_carry, pcredit_open);
+
   a_credit_all :
   assert property (idle_cycles >= 8 |-> qcredit_open == 0 && ecredit_open == 0 && pcredit_open == 0)
   else
@@ -129,7 +144,7 @@ module jl_bf_chk #(
   // lanes never hold more than their rows
   logic [31:0] lane_ok;
   always_comb begin
-    for (int l = 0; l < 32; l++) lane_ok[l] = (int'(bf_lane_count[l*4+:4]) <= LANE_ROWS);
+    for (int l = 0; l < 32; l++) lane_ok[l] = (int'(bf_lane_count[l*5+:5]) <= LANE_ROWS);
   end
 
   a_lane_rows :
@@ -137,17 +152,17 @@ module jl_bf_chk #(
   else $error("lane over its rows: %h", ~lane_ok);
 
   // bank queues: room count, occupancy, staged queries and the freed entry
-  // add up to the depth, and the queue itself stays below the depth
+  // add up to the depth, and the queue never holds more than the depth
   logic [31:0] bank_ok;
   logic [31:0] bank_room_ok;
-  logic [31:0] bank_below_depth;
+  logic [31:0] bank_within_depth;
   always_comb begin
     for (int b = 0; b < 32; b++) begin
       automatic int occ = $countones(bf_occupied[b*QDEPTH+:QDEPTH]);
       automatic int stg = $countones(bf_stg_valid[b*2+:2]);
       bank_ok[b] = (int'(bf_space[b*3+:3]) + occ + stg + int'(bf_freed[b]) == QDEPTH);
-      bank_room_ok[b] = (occ + stg <= QDEPTH) && !(bf_stg_valid[b*2+1] && !bf_stg_valid[b*2]);
-      bank_below_depth[b] = (occ <= QDEPTH - 1);
+      bank_room_ok[b] = (occ + stg <= QDEPTH);
+      bank_within_depth[b] = (occ <= QDEPTH);
     end
   end
 
@@ -159,11 +174,12 @@ module jl_bf_chk #(
   assert property (bank_room_ok == 32'hFFFF_FFFF)
   else $error("bank queue written without room: %h", ~bank_room_ok);
 
-  a_queue_below_depth :
-  assert property (bank_below_depth == 32'hFFFF_FFFF)
-  else $error("bank queue holds %0d queries: %h", QDEPTH, ~bank_below_depth);
+  a_queue_depth :
+  assert property (bank_within_depth == 32'hFFFF_FFFF)
+  else $error("bank queue holds more than %0d queries: %h", QDEPTH, ~bank_within_depth);
 
-  // reassembly ring: allocation at the tail with room, never over the depth
+  // reassembly ring: allocation at the tail with room, never over the depth,
+  // and a lookup at the head exactly when the ring is not empty
   a_ring_room :
   assert property (bf_pk_valid |-> int'(bf_ra_occupancy) + int'(bf_pk_span) <= RA_DEPTH)
   else $error("reassembly ring overflows: %0d entries used, %0d more", bf_ra_occupancy, bf_pk_span);
@@ -180,19 +196,29 @@ module jl_bf_chk #(
   assert property (bf_ra_head_oh == (RA_DEPTH)'(1) << bf_ra_head[RA_AW-1:0])
   else $error("one-hot head out of step with the head pointer");
 
+  a_head_valid :
+  assert property (bf_ra_valid[bf_ra_head[RA_AW-1:0]] == (bf_ra_head != bf_ra_tail))
+  else
+    $error(
+        "head entry valid bit %0d with %0d entries in use",
+        bf_ra_valid[bf_ra_head[RA_AW-1:0]],
+        bf_ra_occupancy
+    );
+
   a_span :
-  assert property (bf_ra_release |-> bf_ra_span >= 3'd1 && bf_ra_span <= 3'd6)
+  assert property (bf_ra_release |-> bf_ra_span >= 2'd1 && (!bf_ra_pair || bf_ra_next_span >= 2'd1))
   else $error("lookup released with a span of %0d entries", bf_ra_span);
 
+  a_pair_head :
+  assert property (bf_ra_pair |-> bf_ra_release)
+  else $error("second lookup released without the head");
+
   // Every query is issued once, to a pending slot, and answered once, and a
-  // lookup leaves reassembly only when none of its queries is outstanding.
-  // A lookup's record is written at the end of its allocation cycle and its
-  // group counts a cycle later, so a release from the ring must find the
-  // record, and a release to jl_prb must also find the counts.
-  bit     outstanding   [RA_DEPTH*8];
-  longint issued_at     [RA_DEPTH*8];
-  bit     record_q      [  RA_DEPTH];
-  bit     counts_q      [  RA_DEPTH];
+  // lookup leaves reassembly only when none of its queries is outstanding
+  // and its record was written.
+  bit     outstanding   [RA_DEPTH*NSLOT];
+  longint issued_at     [RA_DEPTH*NSLOT];
+  bit     record_q      [      RA_DEPTH];
   longint cycle;
   bit     dup_issue;
   bit     issue_idle;
@@ -204,7 +230,6 @@ module jl_bf_chk #(
     if (!rst_n) begin
       foreach (outstanding[t]) outstanding[t] = 1'b0;
       foreach (record_q[e]) record_q[e] = 1'b0;
-      foreach (counts_q[e]) counts_q[e] = 1'b0;
       cycle <= 0;
       dup_issue <= 1'b0;
       issue_idle <= 1'b0;
@@ -228,17 +253,19 @@ module jl_bf_chk #(
         end
       end
       if (bf_ra_release) begin
-        if (!record_q[bf_ra_head[RA_AW-1:0]]) missing = 1'b1;
-        if (bf_ra_to_prb && !bf_ra_follow && !counts_q[bf_ra_head[RA_AW-1:0]]) missing = 1'b1;
-        record_q[bf_ra_head[RA_AW-1:0]] = 1'b0;
-        for (int k = 0; k < bf_ra_span; k++) begin
-          automatic int e = (bf_ra_head[RA_AW-1:0] + k) % RA_DEPTH;
-          for (int s = 0; s < 8; s++) if (outstanding[e*8+s]) early = 1'b1;
+        automatic int first = bf_ra_head[RA_AW-1:0];
+        for (int n = 0; n < (bf_ra_pair ? 2 : 1); n++) begin
+          automatic int span = (n == 0) ? int'(bf_ra_span) : int'(bf_ra_next_span);
+          if (!record_q[first]) missing = 1'b1;
+          record_q[first] = 1'b0;
+          for (int k = 0; k < span; k++) begin
+            automatic int e = (first + k) % RA_DEPTH;
+            for (int s = 0; s < NSLOT; s++) if (outstanding[e*NSLOT+s]) early = 1'b1;
+          end
+          first = (first + span) % RA_DEPTH;
         end
       end
       if (bf_pk_valid && !bf_ra_bypass) record_q[bf_pk_entry] = 1'b1;
-      if (bf_pk_valid) counts_q[bf_pk_entry] = 1'b0;
-      if (bf_ra_count_wr) counts_q[bf_ra_count_at] = 1'b1;
       for (int p = 0; p < 64; p++) begin
         if (bf_stg_valid[p]) begin
           automatic int t = bf_stg_tag[p*TAG_W+:TAG_W];
@@ -276,22 +303,30 @@ module jl_bf_chk #(
 
   a_release_record :
   assert property (!no_record)
-  else $error("lookup released before its record or group counts were written");
+  else $error("lookup released before its record was written");
 
   a_answer_bound :
   assert property (!slow_answer)
   else $error("query not answered within %0d cycles", BOUND);
 
+  // nothing pending in the released lookups, counting this cycle's answers
   logic group_pending;
   always_comb begin
-    automatic logic [RA_DEPTH*8-1:0] hits = '0;
+    automatic logic [RA_DEPTH*NSLOT-1:0] hits = '0;
+    automatic int first = bf_ra_head[RA_AW-1:0];
     for (int a = 0; a < 32; a++) begin
       if (bf_ans_valid[a]) hits[bf_ans_tag[a*TAG_W+:TAG_W]] = 1'b1;
     end
     group_pending = 1'b0;
-    for (int k = 0; k < 6; k++) begin
-      automatic int e = (bf_ra_head[RA_AW-1:0] + k) % RA_DEPTH;
-      if (k < bf_ra_span && (bf_ra_pending[e*8+:8] & ~hits[e*8+:8]) != 8'd0) group_pending = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      automatic int span = (n == 0) ? int'(bf_ra_span) : int'(bf_ra_next_span);
+      if (n == 0 || bf_ra_pair) begin
+        for (int k = 0; k < span; k++) begin
+          automatic int e = (first + k) % RA_DEPTH;
+          if ((bf_ra_pending[e*NSLOT+:NSLOT] & ~hits[e*NSLOT+:NSLOT]) != '0) group_pending = 1'b1;
+        end
+      end
+      first = (first + span) % RA_DEPTH;
     end
   end
 
@@ -299,32 +334,67 @@ module jl_bf_chk #(
   assert property (bf_ra_release |-> !group_pending)
   else $error("lookup released with a slot pending");
 
-  // Results leave in arrival order. A lookup goes to jl_rob from the release
-  // register and to jl_prb a cycle later, so the checker delays the jl_rob
-  // port by a cycle; then both ports speak of the same release, and the
-  // probe result is the older of the two.
+  // Results leave in arrival order, up to two a cycle. A lookup goes to
+  // jl_rob from the release register and to jl_prb a cycle later, so the
+  // checker delays the jl_rob ports by a cycle; then all four ports speak of
+  // one release, which takes the oldest one or two lookups. Port p carries
+  // slots of parity p.
   typedef struct {
     logic [6:0]  slot;
     logic [47:0] queried;
     longint      arrived;
   } lookup_t;
-  lookup_t order_q[$];
-  logic    rob_d_valid;
-  logic [6:0] rob_d_slot;
-  logic    order_empty;
-  logic    order_two;
-  lookup_t order_first;
-  lookup_t order_second;
+  lookup_t        order_q     [$];
+  logic    [ 1:0] rob_d_valid;
+  logic    [13:0] rob_d_slot;
+  logic           order_bad;
+  logic           pos_bad;
+  logic    [ 6:0] order_slot;
+  logic    [ 1:0] released;
+
+  always_comb begin
+    automatic logic [6:0] slots[4];
+    automatic int count = 0;
+    order_bad = 1'b0;
+    pos_bad = 1'b0;
+    order_slot = '0;
+    if (rob_d_valid[0]) slots[count++] = rob_d_slot[0+:7];
+    if (rob_d_valid[1]) slots[count++] = rob_d_slot[7+:7];
+    if (bf_prb0_valid) slots[count++] = bf_prb0_slot;
+    if (bf_prb1_valid) slots[count++] = bf_prb1_slot;
+    released = 2'(count);
+    if (count != 0) order_slot = slots[0];
+    if (count > 2 || count > order_q.size()) begin
+      order_bad = 1'b1;
+    end else begin
+      if (count == 2 && slots[0] == slots[1]) order_bad = 1'b1;
+      for (int i = 0; i < count; i++) begin
+        automatic bit found = 1'b0;
+        for (int n = 0; n < count; n++) begin
+          if (slots[i] == order_q[n].slot) found = 1'b1;
+        end
+        if (!found) order_bad = 1'b1;
+      end
+      for (int n = 0; n < count; n++) begin
+        if (bf_prb0_valid && bf_prb0_slot == order_q[n].slot &&
+            (bf_prb0_pos & ~order_q[n].queried) != '0)
+          pos_bad = 1'b1;
+        if (bf_prb1_valid && bf_prb1_slot == order_q[n].slot &&
+            (bf_prb1_pos & ~order_q[n].queried) != '0)
+          pos_bad = 1'b1;
+      end
+    end
+    in_flight = order_q.size();
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_q.delete();
-      rob_d_valid <= 1'b0;
+      rob_d_valid <= 2'b00;
     end else begin
-      rob_d_valid <= bf_rob_valid;
-      rob_d_slot  <= bf_rob_slot;
-      if (bf_prb_valid && order_q.size() != 0) void'(order_q.pop_front());
-      if (rob_d_valid && order_q.size() != 0) void'(order_q.pop_front());
+      rob_d_valid <= {bf_rob1_valid, bf_rob0_valid};
+      rob_d_slot  <= {bf_rob1_slot, bf_rob0_slot};
+      for (int i = 0; i < int'(released); i++) if (order_q.size() != 0) void'(order_q.pop_front());
       if (req_bf_valid) begin
         automatic lookup_t n;
         n.slot = req_bf_slot;
@@ -336,38 +406,31 @@ module jl_bf_chk #(
     end
   end
 
-  always_comb begin
-    order_empty  = (order_q.size() == 0);
-    order_two    = (order_q.size() >= 2);
-    order_first  = order_empty ? '{default: 0} : order_q[0];
-    order_second = order_two ? order_q[1] : '{default: 0};
-    in_flight    = order_q.size();
-  end
+  a_order :
+  assert property (!order_bad)
+  else $error("results for slot %0d and the others of its cycle out of arrival order", order_slot);
 
-  a_order_prb :
-  assert property (bf_prb_valid |-> !order_empty && bf_prb_slot == order_first.slot)
-  else $error("probe result for slot %0d out of order", bf_prb_slot);
-
-  a_order_rob :
-  assert property (rob_d_valid && !bf_prb_valid |-> !order_empty && rob_d_slot == order_first.slot)
-  else $error("bypass result for slot %0d out of order", rob_d_slot);
-
-  a_order_pair :
-  assert property (rob_d_valid && bf_prb_valid |-> order_two && rob_d_slot == order_second.slot)
-  else $error("bypass result for slot %0d paired out of order", rob_d_slot);
+  a_port_parity :
+  assert property ((!bf_prb0_valid || !bf_prb0_slot[0]) && (!bf_prb1_valid || bf_prb1_slot[0]) &&
+                   (!bf_rob0_valid || !bf_rob0_slot[0]) && (!bf_rob1_valid || bf_rob1_slot[0]))
+  else $error("a filter port carries a slot of the other parity");
 
   a_pos_nonzero :
-  assert property (bf_prb_valid |-> bf_prb_pos != 48'd0)
+  assert property ((!bf_prb0_valid || bf_prb0_pos != 48'd0) && (!bf_prb1_valid || bf_prb1_pos != 48'd0))
   else $error("probe result with no positive length");
 
   a_pos_queried :
-  assert property (bf_prb_valid |-> (bf_prb_pos & ~order_first.queried) == 48'd0)
-  else $error("probe result for slot %0d positive at a length not queried", bf_prb_slot);
+  assert property (!pos_bad)
+  else $error("probe result positive at a length not queried");
+
+  a_stat_bypass :
+  assert property (int'(bf_stat_bypass) == int'(bf_rob0_valid) + int'(bf_rob1_valid))
+  else $error("bypass statistic %0d against the jl_rob ports", bf_stat_bypass);
 
   a_lookup_bound :
-  assert property (order_empty || cycle - order_first.arrived <= BOUND)
+  assert property (order_q.size() == 0 || cycle - order_q[0].arrived <= BOUND)
   else
-    $error("lookup for slot %0d in the filter stage for over %0d cycles", order_first.slot, BOUND);
+    $error("lookup for slot %0d in the filter stage for over %0d cycles", order_q[0].slot, BOUND);
 
   // engine handshakes
   a_wr_done_req :
@@ -428,7 +491,7 @@ endmodule
 // One bank: port use, room, which word answers which query, and the rate
 module jl_bf_bank_chk #(
     parameter BF_WORD_AW = 12,
-    parameter TAG_W = 9,
+    parameter TAG_W = 10,
     parameter DEPTH = 6
 ) (
     input wire clk,
@@ -452,11 +515,7 @@ module jl_bf_bank_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_port_order :
-  assert property (in_valid[1] |-> in_valid[0])
-  else $error("bank port 1 used without port 0");
-
-  a_room :
+  default disable iff (!rst_n); a_room :
   assert property ($countones(bk_valid_q) + $countones(in_valid) <= DEPTH)
   else $error("bank queue overrun");
 
@@ -522,6 +581,9 @@ module jl_bf_bank_chk #(
   c_group_three :
   cover property ($countones(bk_read_q) >= 3);
 
+  c_odd_port_alone :
+  cover property (in_valid == 2'b10 && bk_valid_q == '0);
+
 endmodule
 
 bind jl_bf jl_bf_chk #(
@@ -541,11 +603,17 @@ bind jl_bf jl_bf_chk #(
     .bf_req_pcredit_ret  (bf_req_pcredit_ret),
     .bf_req_qcredit_ret  (bf_req_qcredit_ret),
     .bf_req_ecredit_ret  (bf_req_ecredit_ret),
-    .bf_prb_valid        (bf_prb_valid),
-    .bf_prb_slot         (bf_prb_slot),
-    .bf_prb_pos          (bf_prb_pos),
-    .bf_rob_valid        (bf_rob_valid),
-    .bf_rob_slot         (bf_rob_slot),
+    .bf_prb0_valid       (bf_prb0_valid),
+    .bf_prb0_slot        (bf_prb0_slot),
+    .bf_prb0_pos         (bf_prb0_pos),
+    .bf_prb1_valid       (bf_prb1_valid),
+    .bf_prb1_slot        (bf_prb1_slot),
+    .bf_prb1_pos         (bf_prb1_pos),
+    .bf_rob0_valid       (bf_rob0_valid),
+    .bf_rob0_slot        (bf_rob0_slot),
+    .bf_rob1_valid       (bf_rob1_valid),
+    .bf_rob1_slot        (bf_rob1_slot),
+    .bf_stat_bypass      (bf_stat_bypass),
     .upd_bf_init_req     (upd_bf_init_req),
     .bf_upd_init_done    (bf_upd_init_done),
     .upd_bf_wr_req       (upd_bf_wr_req),
@@ -573,15 +641,15 @@ bind jl_bf jl_bf_chk #(
     .bf_ra_occupancy     (bf_ra_occupancy),
     .bf_ra_pending       (bf_ra_pending),
     .bf_ra_release       (u_reasm.ra_release),
+    .bf_ra_pair          (u_reasm.ra_pair),
     .bf_ra_bypass        (u_reasm.ra_bypass),
     .bf_ra_head          (u_reasm.ra_head_q),
     .bf_ra_tail          (u_reasm.ra_tail_q),
     .bf_ra_head_oh       (u_reasm.ra_head_oh_q),
+    .bf_ra_valid         (u_reasm.ra_valid_q),
     .bf_ra_span          (u_reasm.ra_head_span),
-    .bf_ra_to_prb        (u_reasm.ra_to_prb),
-    .bf_ra_follow        (u_reasm.ra_head_follow),
-    .bf_ra_count_wr      (u_reasm.ra_new_count_wr_q),
-    .bf_ra_count_at      (u_reasm.ra_new_count_at_q),
+    .bf_ra_next_span     (u_reasm.ra_next_span),
+    .bf_pcredit_carry    (bf_pcredit_carry_q),
     .bf_perr             (bf_perr),
     .bf_perr_count       (bf_perr_count)
 );

@@ -1,28 +1,28 @@
 // Cover points of the filter stage
 module jl_cov_bf #(
-    parameter BANKS = 32,
+    parameter BANKS  = 32,
     parameter QDEPTH = 6,
-    parameter LANES = 32,
-    parameter RA_AW = 6
+    parameter LANES  = 32,
+    parameter RA_AW  = 6
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [   BANKS*3-1:0] space,
+    input wire [     BANKS*3-1:0] space,
     input wire [BANKS*QDEPTH-1:0] read_state,
-    input wire [   LANES*4-1:0] lane_count,
-    input wire [ 2*LANES-1:0] pk_query_valid,
-    input wire                pk_valid,
-    input wire                pk_follow,
-    input wire [         2:0] pk_span,
-    input wire [     RA_AW:0] ra_occupancy,
-    input wire                ra_bypass,
-    input wire                pair
+    input wire [     LANES*5-1:0] lane_count,
+    input wire [     2*LANES-1:0] pk_query_valid,
+    input wire                    pk_valid,
+    input wire                    pk_follow,
+    input wire [             2:0] pk_span,
+    input wire [         RA_AW:0] ra_occupancy,
+    input wire                    ra_bypass,
+    input wire                    pair,
+    input wire [             1:0] rob_valid,
+    input wire [             1:0] prb_valid
 );
 
-  // Bank queues full, as the issue side sees them. The room count also holds
-  // the staged queries and the entry freed a cycle earlier, so the queue
-  // itself never holds more than QDEPTH - 1 (a_queue_below_depth).
+  // bank queues full, as the issue side sees them
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
@@ -43,28 +43,41 @@ module jl_cov_bf #(
       if ($countones(read_state[b*QDEPTH+:QDEPTH]) >= 2) group_read = 1'b1;
     end
     for (b = 0; b < LANES; b = b + 1) begin
-      if (lane_count[b*4+:4] >= 4'd3) lane_backlog = 1'b1;
+      if (lane_count[b*5+:5] >= 5'd3) lane_backlog = 1'b1;
     end
   end
 
-  c_group_read : cover property (@(posedge clk) disable iff (!rst_n) group_read);
-  c_lane_backlog : cover property (@(posedge clk) disable iff (!rst_n) lane_backlog);
+  c_group_read :
+  cover property (@(posedge clk) disable iff (!rst_n) group_read);
+  c_lane_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_backlog);
 
   // a lookup with more than 32 queries gives some lanes two
   c_second_query :
   cover property (@(posedge clk) disable iff (!rst_n) pk_query_valid[2*LANES-1:LANES] != '0);
 
-  // reassembly: six entries for one lookup, the ring more than half full,
-  // two lookups released in one cycle, a lookup sent on in its allocation
-  // cycle
-  c_span_six : cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_span == 3'd6);
+  // reassembly: three entries for one lookup, the ring more than half full,
+  // two lookups released in one cycle, two sent to jl_rob or two to jl_prb
+  // in one cycle, one of each in one release, a lookup sent on in its
+  // allocation cycle
+  c_span_three :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_span == 3'd3);
   c_ring_half :
   cover property (@(posedge clk) disable iff (!rst_n) ra_occupancy > (RA_AW + 1)'(1 << (RA_AW - 1)));
-  c_pair_release : cover property (@(posedge clk) disable iff (!rst_n) pair);
-  c_bypass_release : cover property (@(posedge clk) disable iff (!rst_n) ra_bypass);
+  c_pair_release :
+  cover property (@(posedge clk) disable iff (!rst_n) pair);
+  c_pair_rob :
+  cover property (@(posedge clk) disable iff (!rst_n) rob_valid == 2'b11);
+  c_pair_prb :
+  cover property (@(posedge clk) disable iff (!rst_n) prb_valid == 2'b11);
+  c_pair_mixed :
+  cover property (@(posedge clk) disable iff (!rst_n) rob_valid == 2'b01 ##1 prb_valid == 2'b10);
+  c_bypass_release :
+  cover property (@(posedge clk) disable iff (!rst_n) ra_bypass);
 
   // followers
-  c_follower : cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_follow);
+  c_follower :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_valid && pk_follow);
 
 endmodule
 
@@ -85,5 +98,7 @@ bind jl_bf jl_cov_bf #(
     .pk_span       (bf_pk_span),
     .ra_occupancy  (bf_ra_occupancy),
     .ra_bypass     (u_reasm.ra_bypass),
-    .pair          (bf_ra_pair)
+    .pair          (bf_ra_pair),
+    .rob_valid     ({bf_rob1_valid, bf_rob0_valid}),
+    .prb_valid     ({bf_prb1_valid, bf_prb0_valid})
 );

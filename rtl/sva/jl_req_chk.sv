@@ -20,8 +20,8 @@ module jl_req_chk (
     input logic        req_accept,
     input logic        req_held,
     input logic [ 7:0] req_inflight_q,
-    input logic [ 8:0] req_qfree_q,
-    input logic [ 8:0] req_qtake,
+    input logic [ 9:0] req_qfree_q,
+    input logic [ 9:0] req_qtake,
     input logic [ 6:0] req_efree_q,
     input logic [ 6:0] req_etake,
     input logic [11:0] req_outstanding_q,
@@ -47,10 +47,10 @@ module jl_req_chk (
 );
 
   localparam logic [7:0] SLOTS = 8'd128;
-  localparam int QCREDITS = 320;
+  localparam int QCREDITS = 512;
   localparam int QCREDIT_MIN = 48;
   localparam int ECREDITS = 64;
-  localparam int ECREDIT_MIN = 6;
+  localparam int ECREDIT_MIN = 3;
   localparam logic [11:0] POOL_MIN = 12'd48;
   localparam int RD_LAT = 3;
 
@@ -94,8 +94,8 @@ module jl_req_chk (
   assert property (req_inflight_q == SLOTS || int'(req_qfree_q) < QCREDIT_MIN ||
       int'(req_efree_q) < ECREDIT_MIN |-> !s_lkp_tready);
   a_reserve :
-  assert property (req_accept |-> (s_lkp_tdata[144] ? (req_qtake == 9'd48 && req_etake == 7'd6) :
-      (req_qtake == 9'd16 && req_etake == 7'd2)));
+  assert property (req_accept |-> (s_lkp_tdata[144] ? (req_qtake == 10'd48 && req_etake == 7'd3) :
+      (req_qtake == 10'd16 && req_etake == 7'd1)));
   a_ret_sum :
   assert property (req_ret_q == $past({2'b00, bf_req_pcredit_ret} + {1'b0, prb_req_pcredit_ret}));
   a_pcredit_no_underflow :

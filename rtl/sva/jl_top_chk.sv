@@ -47,8 +47,10 @@ module jl_top_chk (
 
     input wire       req_rob_alloc_valid,
     input wire [6:0] req_rob_alloc_slot,
-    input wire       bf_rob_valid,
-    input wire [6:0] bf_rob_slot,
+    input wire       bf_rob0_valid,
+    input wire [6:0] bf_rob0_slot,
+    input wire       bf_rob1_valid,
+    input wire [6:0] bf_rob1_slot,
     input wire       prb_rob0_valid,
     input wire [6:0] prb_rob0_slot,
     input wire       prb_rob1_valid,
@@ -176,7 +178,8 @@ module jl_top_chk (
 
   always_comb begin
     result_hit = '0;
-    if (bf_rob_valid) result_hit[bf_rob_slot] = 1'b1;
+    if (bf_rob0_valid) result_hit[bf_rob0_slot] = 1'b1;
+    if (bf_rob1_valid) result_hit[bf_rob1_slot] = 1'b1;
     if (prb_rob0_valid) result_hit[prb_rob0_slot] = 1'b1;
     if (prb_rob1_valid) result_hit[prb_rob1_slot] = 1'b1;
   end
@@ -314,8 +317,10 @@ bind jl_top jl_top_chk u_top_chk (
     .upd_csr_init_done  (upd_csr_init_done),
     .req_rob_alloc_valid(req_rob_alloc_valid),
     .req_rob_alloc_slot (req_rob_alloc_slot),
-    .bf_rob_valid       (bf_rob_valid),
-    .bf_rob_slot        (bf_rob_slot),
+    .bf_rob0_valid      (bf_rob0_valid),
+    .bf_rob0_slot       (bf_rob0_slot),
+    .bf_rob1_valid      (bf_rob1_valid),
+    .bf_rob1_slot       (bf_rob1_slot),
     .prb_rob0_valid     (prb_rob0_valid),
     .prb_rob0_slot      (prb_rob0_slot),
     .prb_rob1_valid     (prb_rob1_valid),
