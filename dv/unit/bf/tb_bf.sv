@@ -21,7 +21,8 @@ module tb;
   localparam [1:0] KIND_MATCH = 2'd1;
   localparam [1:0] KIND_ERROR = 2'd2;
 
-  localparam PORT_ROB = 2;
+  // result ports: the probe ports, then the two ports into jl_rob
+  localparam PORT_ROB0 = 2;
 
   typedef struct {
     int             id;
@@ -103,11 +104,16 @@ module tb;
   wire              bf_prb1_short_valid;
   wire  [      4:0] bf_prb1_short_len;
   wire  [     19:0] bf_prb1_short_nh;
-  wire              bf_rob_valid;
-  wire  [      6:0] bf_rob_slot;
-  wire  [      1:0] bf_rob_kind;
-  wire  [     19:0] bf_rob_nh;
-  wire  [      6:0] bf_rob_len;
+  wire              bf_rob0_valid;
+  wire  [      6:0] bf_rob0_slot;
+  wire  [      1:0] bf_rob0_kind;
+  wire  [     19:0] bf_rob0_nh;
+  wire  [      6:0] bf_rob0_len;
+  wire              bf_rob1_valid;
+  wire  [      6:0] bf_rob1_slot;
+  wire  [      1:0] bf_rob1_kind;
+  wire  [     19:0] bf_rob1_nh;
+  wire  [      6:0] bf_rob1_len;
   logic             upd_bf_init_req = 1'b0;
   wire              bf_upd_init_done;
   logic             upd_bf_wr_req = 1'b0;
@@ -124,7 +130,7 @@ module tb;
   wire  [      5:0] bf_err_drops;
   wire  [      6:0] bf_stat_queries;
   wire  [      6:0] bf_stat_positives;
-  wire              bf_stat_bypass;
+  wire  [      1:0] bf_stat_bypass;
 
   jl_bf #(
       .BF_WORD_AW(AW)
@@ -162,11 +168,16 @@ module tb;
       .bf_prb1_short_valid (bf_prb1_short_valid),
       .bf_prb1_short_len   (bf_prb1_short_len),
       .bf_prb1_short_nh    (bf_prb1_short_nh),
-      .bf_rob_valid        (bf_rob_valid),
-      .bf_rob_slot         (bf_rob_slot),
-      .bf_rob_kind         (bf_rob_kind),
-      .bf_rob_nh           (bf_rob_nh),
-      .bf_rob_len          (bf_rob_len),
+      .bf_rob0_valid       (bf_rob0_valid),
+      .bf_rob0_slot        (bf_rob0_slot),
+      .bf_rob0_kind        (bf_rob0_kind),
+      .bf_rob0_nh          (bf_rob0_nh),
+      .bf_rob0_len         (bf_rob0_len),
+      .bf_rob1_valid       (bf_rob1_valid),
+      .bf_rob1_slot        (bf_rob1_slot),
+      .bf_rob1_kind        (bf_rob1_kind),
+      .bf_rob1_nh          (bf_rob1_nh),
+      .bf_rob1_len         (bf_rob1_len),
       .upd_bf_init_req     (upd_bf_init_req),
       .bf_upd_init_done    (bf_upd_init_done),
       .upd_bf_wr_req       (upd_bf_wr_req),
@@ -471,6 +482,7 @@ module tb;
   localparam int MODE_MIXED = 6;
   localparam int MODE_PARITY = 7;
   localparam int MODE_HOT = 8;
+  localparam int MODE_NEGATIVE = 9;
   localparam int HOT_WORDS = 16;
 
   int gen_mode;
@@ -500,6 +512,14 @@ module tb;
         end
       end
       MODE_IDENTICAL: lk = fixed_lk;
+      MODE_NEGATIVE: begin
+        n = $urandom_range(1, 6);
+        for (int i = 0; i < n; i++) begin
+          pick = lk.family ? $urandom_range(NL - 1) : $urandom_range(15);
+          lk.mask[pick] = 1'b1;
+        end
+        lk = steer_lookup(lk, 0, 0);
+      end
       MODE_PUBLIC: begin
         n = draw_count();
         lk.family = n > 16 || real'($urandom) / 4294967296.0 < ipv6_low_share;
@@ -755,8 +775,7 @@ module tb;
   // scoreboard
   expect_t last_done;
   bit [NL-1:0] last_pos;
-  result_t rob_prev;
-  bit rob_prev_valid;
+  result_t rob_prev[$];
   longint released;
   longint rob_count;
   longint pos_sum;
@@ -769,6 +788,7 @@ module tb;
   int latency_min_rob;
   longint either_count;
   longint pair_count;
+  longint rob_pair_count;
 
   // cumulative credits: returned, and due from arrivals and releases
   longint q_ret_sum;
@@ -835,11 +855,17 @@ module tb;
         r.short_len = bf_prb1_short_len;
         r.short_nh = bf_prb1_short_nh;
       end
+      2: begin
+        r.slot = bf_rob0_slot;
+        r.kind = bf_rob0_kind;
+        r.nh   = bf_rob0_nh;
+        r.len  = bf_rob0_len;
+      end
       default: begin
-        r.slot = bf_rob_slot;
-        r.kind = bf_rob_kind;
-        r.nh   = bf_rob_nh;
-        r.len  = bf_rob_len;
+        r.slot = bf_rob1_slot;
+        r.kind = bf_rob1_kind;
+        r.nh   = bf_rob1_nh;
+        r.len  = bf_rob1_len;
       end
     endcase
     return r;
@@ -852,7 +878,11 @@ module tb;
     bit [1:0] kind;
     int latency = int'(r.when - e.arrive);
     if (e.amb != '0) either_count++;
-    if (r.port == PORT_ROB) begin
+    if (r.port % 2 != int'(e.lk.slot[0])) begin
+      $error("slot %0d on port %0d, which takes the other parity", e.lk.slot, r.port);
+      errors++;
+    end
+    if (r.port >= PORT_ROB0) begin
       kind = e.lk.unc ? KIND_ERROR : e.lk.short_valid ? KIND_MATCH : KIND_DEFAULT;
       if ((want & ~loose) != '0 || r.kind !== kind ||
           (kind == KIND_MATCH && (r.nh !== e.lk.short_nh || r.len !== {2'b00, e.lk.short_len}))) begin
@@ -864,7 +894,7 @@ module tb;
       if (e.queries != 0 && latency < latency_min_rob) latency_min_rob = latency;
     end else begin
       seen = r.pos;
-      if (r.port != int'(e.lk.slot[0]) || r.pos == '0 || ((r.pos ^ want) & ~loose) != '0 ||
+      if (r.pos == '0 || ((r.pos ^ want) & ~loose) != '0 ||
           r.family !== e.lk.family || r.prefix !== e.lk.prefix ||
           r.short_valid !== e.lk.short_valid || r.short_len !== e.lk.short_len ||
           r.short_nh !== e.lk.short_nh) begin
@@ -888,7 +918,7 @@ module tb;
   // Results leave in arrival order, up to two a release cycle (the head and
   // the next). A lookup for jl_rob leaves from the release register and one
   // for jl_prb a cycle later, so the results of one release cycle are the
-  // jl_rob result of the previous cycle and the probe results of this one.
+  // jl_rob results of the previous cycle and the probe results of this one.
   task automatic check_release(result_t group[$]);
     int index[$];
     bit in_order;
@@ -926,13 +956,16 @@ module tb;
       errors++;
     end
     if (index.size() == 2) pair_count++;
+    if (index.size() == 2 && group[0].port >= PORT_ROB0 && group[1].port >= PORT_ROB0)
+      rob_pair_count++;
     foreach (index[g]) check_result(sb[index[g]], group[g]);
     for (int g = index.size() - 1; g >= 0; g--) sb.delete(index[g]);
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (reset_seen && (bf_prb0_valid !== 1'b0 || bf_prb1_valid !== 1'b0 || bf_rob_valid !== 1'b0 ||
+      if (reset_seen && (bf_prb0_valid !== 1'b0 || bf_prb1_valid !== 1'b0 ||
+                         bf_rob0_valid !== 1'b0 || bf_rob1_valid !== 1'b0 ||
                          bf_req_qcredit_ret !== '0 || bf_req_ecredit_ret !== '0 ||
                          bf_req_pcredit_ret !== '0 || bf_err_valid !== 1'b0 ||
                          bf_upd_perr_valid !== 1'b0)) begin
@@ -940,7 +973,7 @@ module tb;
         errors++;
       end
       reset_seen = 1'b1;
-      rob_prev_valid = 1'b0;
+      rob_prev.delete();
       last_pos = '0;
       q_ret_sum = 0;
       e_ret_sum = 0;
@@ -983,9 +1016,9 @@ module tb;
                bf_prb0_slot, bf_prb1_slot);
         errors++;
       end
-      if (bf_prb0_valid && bf_rob_valid && bf_prb0_slot == bf_rob_slot ||
-          bf_prb1_valid && bf_rob_valid && bf_prb1_slot == bf_rob_slot) begin
-        $error("two ports name slot %0d in one cycle", bf_rob_slot);
+      if (bf_prb0_valid && bf_rob0_valid && bf_prb0_slot == bf_rob0_slot ||
+          bf_prb1_valid && bf_rob1_valid && bf_prb1_slot == bf_rob1_slot) begin
+        $error("a probe port and a jl_rob port name one slot in one cycle");
         errors++;
       end
       if (bf_prb0_valid && bf_prb0_pos == '0 || bf_prb1_valid && bf_prb1_pos == '0) begin
@@ -995,12 +1028,13 @@ module tb;
 
       // releases of the previous cycle's release register
       span_before = span_sum;
-      if (rob_prev_valid) group.push_back(rob_prev);
+      group = rob_prev;
       if (bf_prb0_valid) group.push_back(port_result(0));
       if (bf_prb1_valid) group.push_back(port_result(1));
       check_release(group);
-      rob_prev_valid = bf_rob_valid;
-      if (bf_rob_valid) rob_prev = port_result(PORT_ROB);
+      rob_prev.delete();
+      if (bf_rob0_valid) rob_prev.push_back(port_result(PORT_ROB0));
+      if (bf_rob1_valid) rob_prev.push_back(port_result(PORT_ROB0 + 1));
 
       // Credit timing. A surplus counted at arrival t is returned at t+1, a
       // lane place three cycles after its query issued (t+1 at the earliest)
@@ -1290,15 +1324,14 @@ module tb;
   longint lost;
 
   // checks of one unloaded lookup
-  task automatic expect_alone(int id, int port, int latency, string what);
+  task automatic expect_alone(int id, bit to_rob, int latency, string what);
     if (!fin_latency.exists(id)) begin
       $error("%s: no result", what);
       errors++;
-    end else if (fin_port[id] != port && !(port == 0 && fin_port[id] == 1) ||
-                 fin_latency[id] != latency) begin
+    end else if ((fin_port[id] >= PORT_ROB0) != to_rob || fin_latency[id] != latency) begin
       $error("%s: %s after %0d cycles, expected %s after %0d", what,
-             fin_port[id] == PORT_ROB ? "jl_rob" : "a probe port", fin_latency[id],
-             port == PORT_ROB ? "jl_rob" : "a probe port", latency);
+             fin_port[id] >= PORT_ROB0 ? "jl_rob" : "a probe port", fin_latency[id],
+             to_rob ? "jl_rob" : "a probe port", latency);
       errors++;
     end
   endtask
@@ -1371,7 +1404,7 @@ module tb;
     clear_read_log();
     id = send(lk);
     drain("latency to jl_rob");
-    expect_alone(id, PORT_ROB, 5, "unloaded lookup with every query negative");
+    expect_alone(id, 1, 5, "unloaded lookup with every query negative");
     expect_reads(lk, "unloaded lookup with every query negative");
 
     // no query: empty mask, uncorrectable entry, IPv4 with only upper mask bits
@@ -1385,7 +1418,7 @@ module tb;
       clear_read_log();
       id = send(lk);
       drain("latency without a query");
-      expect_alone(id, PORT_ROB, 2, "unloaded lookup without a query");
+      expect_alone(id, 1, 2, "unloaded lookup without a query");
       expect_reads(lk, "unloaded lookup without a query");
     end
 
@@ -1825,6 +1858,7 @@ module tb;
     real rate_len32;
     real rate_len48;
     real rate_parity;
+    real rate_negative;
     real rate_same[5];
     int wait_count;
     int max_wait;
@@ -1910,6 +1944,17 @@ module tb;
     // ordinary masks
     run_rate(MODE_ORDINARY, 3000, rate_ordinary);
     drain("ordinary traffic");
+
+    // no positive length: pairs leave on both ports into jl_rob
+    begin
+      automatic longint pairs0 = rob_pair_count;
+      run_rate(MODE_NEGATIVE, 3000, rate_negative);
+      drain("lookups without a positive length");
+      if (rob_pair_count == pairs0) begin
+        $error("no two lookups without a positive length left in one cycle");
+        errors++;
+      end
+    end
 
     // identical lookups, two pairs of lengths sharing a bank
     fixed_lk   = blank_lookup(1'b1);
@@ -2143,8 +2188,9 @@ module tb;
       $error("engine write waited %0d cycles", max_wait);
       errors++;
     end
-    $display("lookups %0d, positive lengths %0d, followers %0d, pairs released together %0d",
-             released, pos_sum, follower_count, pair_count);
+    $display(
+        "lookups %0d, positive lengths %0d, followers %0d, pairs released together %0d (%0d to jl_rob)",
+        released, pos_sum, follower_count, pair_count, rob_pair_count);
     $display("parity reports %0d, error records %0d; longest engine write under traffic %0d cycles",
              perr_reports, err_records, max_wait);
     $display("lookups that read a word while it was rewritten: %0d", either_count);
@@ -2162,8 +2208,8 @@ module tb;
       $error("a directed check did not run");
       errors++;
     end
-    $display("lookups per cycle: ordinary %0.3f, identical %0.3f, parity %0.3f", rate_ordinary,
-             rate_identical, rate_parity);
+    $display("lookups per cycle: ordinary %0.3f, identical %0.3f, parity %0.3f, no positive %0.3f",
+             rate_ordinary, rate_identical, rate_parity, rate_negative);
     if (have_lengths) begin
       $display("lookups per cycle: public-shaped stream %0.4f (target 0.99)", rate_public);
     end
@@ -2171,6 +2217,10 @@ module tb;
     $display("lookups per cycle: 48-length run %0.4f (target 0.33)", rate_len48);
     if (rate_ordinary < 0.999 || rate_identical < 0.999) begin
       $error("throughput below one lookup a cycle");
+      errors++;
+    end
+    if (rate_negative < 0.99) begin
+      $error("lookups without a positive length below 0.99 lookups a cycle");
       errors++;
     end
     if (!have_lengths || rate_public < 0.99) begin
