@@ -804,6 +804,19 @@ module tb;
   longint span_sum;
   longint p_release_sum;
   longint p_owed_max;
+  longint e_ret_prev;
+  longint p_ret_prev;
+  longint e_surplus_prev;
+  longint p_surplus_prev;
+  int credit_error_count[5];
+
+  // A timing fault repeats every cycle until the sums meet again, so only
+  // the first few of each kind are printed. Every one is counted.
+  function automatic void credit_error(int kind, string message);
+    if (credit_error_count[kind] < 5) $error("%s", message);
+    credit_error_count[kind]++;
+    errors++;
+  endfunction
   longint p_ret_full_cycles;
   bit log_returns;
   int q_ret_at[longint];
@@ -978,6 +991,10 @@ module tb;
       q_ret_sum = 0;
       e_ret_sum = 0;
       p_ret_sum = 0;
+      e_ret_prev = 0;
+      p_ret_prev = 0;
+      e_surplus_prev = 0;
+      p_surplus_prev = 0;
       q_surplus_sum = 0;
       e_surplus_sum = 0;
       p_surplus_sum = 0;
@@ -1036,39 +1053,47 @@ module tb;
       if (bf_rob0_valid) rob_prev.push_back(port_result(PORT_ROB0));
       if (bf_rob1_valid) rob_prev.push_back(port_result(PORT_ROB0 + 1));
 
-      // Credit timing. A surplus counted at arrival t is returned at t+1, a
-      // lane place three cycles after its query issued (t+1 at the earliest)
-      // and the release returns in the cycle after the release register.
-      // Entry returns may trail that by one cycle more.
+      // Credit timing. A surplus counted at arrival t is returned at t+1 and
+      // a lane place three cycles after its query issued (t+1 at the
+      // earliest). The release returns come in the release register cycle
+      // or the one after it, so those bounds are checked a cycle late.
       if (q_ret_sum < q_surplus_sum) begin
-        $error("query surplus returned late: %0d returned, %0d due", q_ret_sum, q_surplus_sum);
-        errors++;
-        q_surplus_sum = q_ret_sum;
+        credit_error(0, $sformatf(
+                     "query surplus returned late: %0d returned, %0d due", q_ret_sum, q_surplus_sum
+                     ));
       end
       if (q_ret_sum > q_surplus_sum + queries_sum_d3) begin
-        $error("query credits returned early: %0d returned, at most %0d due", q_ret_sum,
-               q_surplus_sum + queries_sum_d3);
-        errors++;
-        q_ret_sum = q_surplus_sum + queries_sum_d3;
+        credit_error(1, $sformatf(
+                     "query credits returned early: %0d returned, at most %0d due",
+                     q_ret_sum,
+                     q_surplus_sum + queries_sum_d3
+                     ));
       end
-      if (e_ret_sum > e_surplus_sum + span_sum) begin
-        $error("entry credits returned early: %0d returned, at most %0d due", e_ret_sum,
-               e_surplus_sum + span_sum);
-        errors++;
-        e_ret_sum = e_surplus_sum + span_sum;
+      if (e_ret_prev > e_surplus_prev + span_sum) begin
+        credit_error(2, $sformatf(
+                     "entry credits returned early: %0d returned, at most %0d due",
+                     e_ret_prev,
+                     e_surplus_prev + span_sum
+                     ));
       end
       if (e_ret_sum < e_surplus_sum + span_before) begin
-        $error("entry credits returned late: %0d returned, %0d due", e_ret_sum,
-               e_surplus_sum + span_before);
-        errors++;
-        e_ret_sum = e_surplus_sum + span_before;
+        credit_error(3, $sformatf(
+                     "entry credits returned late: %0d returned, %0d due",
+                     e_ret_sum,
+                     e_surplus_sum + span_before
+                     ));
       end
-      if (p_ret_sum > p_surplus_sum + p_release_sum) begin
-        $error("probe-work credits returned early: %0d returned, at most %0d due", p_ret_sum,
-               p_surplus_sum + p_release_sum);
-        errors++;
-        p_ret_sum = p_surplus_sum + p_release_sum;
+      if (p_ret_prev > p_surplus_prev + p_release_sum) begin
+        credit_error(4, $sformatf(
+                     "probe-work credits returned early: %0d returned, at most %0d due",
+                     p_ret_prev,
+                     p_surplus_prev + p_release_sum
+                     ));
       end
+      e_ret_prev = e_ret_sum;
+      p_ret_prev = p_ret_sum;
+      e_surplus_prev = e_surplus_sum;
+      p_surplus_prev = p_surplus_sum;
       owed = p_surplus_sum + p_release_sum - p_ret_sum;
       if (owed > p_owed_max) p_owed_max = owed;
 
