@@ -812,8 +812,8 @@ module tb;
 
   // A timing fault repeats every cycle until the sums meet again, so only
   // the first few of each kind are printed. Every one is counted.
-  function automatic void credit_error(int kind, string message);
-    if (credit_error_count[kind] < 5) $error("%s", message);
+  function automatic void credit_error(int kind, string what, longint returned, longint due);
+    if (credit_error_count[kind] < 5) $error("%s: %0d returned, %0d due", what, returned, due);
     credit_error_count[kind]++;
     errors++;
   endfunction
@@ -1058,37 +1058,20 @@ module tb;
       // earliest). The release returns come in the release register cycle
       // or the one after it, so those bounds are checked a cycle late.
       if (q_ret_sum < q_surplus_sum) begin
-        credit_error(0, $sformatf(
-                     "query surplus returned late: %0d returned, %0d due", q_ret_sum, q_surplus_sum
-                     ));
+        credit_error(0, "query surplus returned late", q_ret_sum, q_surplus_sum);
       end
       if (q_ret_sum > q_surplus_sum + queries_sum_d3) begin
-        credit_error(1, $sformatf(
-                     "query credits returned early: %0d returned, at most %0d due",
-                     q_ret_sum,
-                     q_surplus_sum + queries_sum_d3
-                     ));
+        credit_error(1, "query credits returned early", q_ret_sum, q_surplus_sum + queries_sum_d3);
       end
       if (e_ret_prev > e_surplus_prev + span_sum) begin
-        credit_error(2, $sformatf(
-                     "entry credits returned early: %0d returned, at most %0d due",
-                     e_ret_prev,
-                     e_surplus_prev + span_sum
-                     ));
+        credit_error(2, "entry credits returned early", e_ret_prev, e_surplus_prev + span_sum);
       end
       if (e_ret_sum < e_surplus_sum + span_before) begin
-        credit_error(3, $sformatf(
-                     "entry credits returned late: %0d returned, %0d due",
-                     e_ret_sum,
-                     e_surplus_sum + span_before
-                     ));
+        credit_error(3, "entry credits returned late", e_ret_sum, e_surplus_sum + span_before);
       end
       if (p_ret_prev > p_surplus_prev + p_release_sum) begin
-        credit_error(4, $sformatf(
-                     "probe-work credits returned early: %0d returned, at most %0d due",
-                     p_ret_prev,
-                     p_surplus_prev + p_release_sum
-                     ));
+        credit_error(4, "probe-work credits returned early", p_ret_prev,
+                     p_surplus_prev + p_release_sum);
       end
       e_ret_prev = e_ret_sum;
       p_ret_prev = p_ret_sum;
