@@ -1,10 +1,11 @@
 // unloaded latency by number of probes, against the figures of the Performance section
 
-// Performance section: no probe 10 cycles, one probe 15, each further probe
-// at most 4 more
+// Performance section: no queried length 7 cycles, queried lengths with no
+// probe 10, one probe 15, each further probe 3 more
+localparam int LATENCY_NO_QUERY = 7;
 localparam int LATENCY_NO_PROBE = 10;
 localparam int LATENCY_ONE_PROBE = 15;
-localparam int LATENCY_PER_PROBE = 4;
+localparam int LATENCY_PER_PROBE = 3;
 
 int latency_figure[4][$];
 
@@ -73,11 +74,12 @@ task automatic filter_says(input bit family, input bit [63:0] key, input int len
 endtask
 
 task automatic latency_case(input string what, input bit family, input bit [63:0] key, input int want_probes,
-                            input answer_t want);
+                            input answer_t want, input bit queried = 1'b1);
   int latency, probes, no_probe, limit;
   bit [47:0] rsp;
   timed_lookup(family, key, latency, rsp, probes, no_probe);
-  limit = want_probes == 0 ? LATENCY_NO_PROBE : LATENCY_ONE_PROBE + LATENCY_PER_PROBE * (want_probes - 1);
+  if (want_probes == 0) limit = queried ? LATENCY_NO_PROBE : LATENCY_NO_QUERY;
+  else limit = LATENCY_ONE_PROBE + LATENCY_PER_PROBE * (want_probes - 1);
   $display("latency: IPv%0d %s: %0d probes, %0d cycles (figure %0d)", family ? 6 : 4, what, probes, latency,
            limit);
   if (probes != want_probes || no_probe != (want_probes == 0))
@@ -105,10 +107,10 @@ task automatic latency_family(input bit family);
   empty_top(family, top);
   key = {top, 16'($urandom), 32'($urandom)};
   if (!family) key[31:0] = 0;
-  latency_case("default, empty index entry", family, key, 0, make_answer(0, 0, 0));
+  latency_case("default, empty index entry", family, key, 0, make_answer(0, 0, 0), 1'b0);
   send_cmd(OP_INSERT, family, 16, key & length_mask(16), 20'h16000 + family, status);
   expect_status(status, ST_OK, "insert of the /16");
-  latency_case("/16 in the index", family, key, 0, model.answer(family, key));
+  latency_case("/16 in the index", family, key, 0, model.answer(family, key), 1'b0);
 
   // long routes, lookups under the longest
   send_cmd(OP_INSERT, family, shorter, key & length_mask(shorter), 20'h20000 + family, status);
