@@ -856,26 +856,40 @@ or for a cycle that the engine holds, at most one in every WRITE_SHARE
 cycles. A lookup that reaches the hash table completes within 1,024 cycles
 of its acceptance when the response channel is ready.
 
-The filter stage has 320 query credits, one per queued filter query, and 64
-entry credits, one per group of eight queried lengths of a lookup in
-flight. A request is accepted only when at least 48 query credits and 6
-entry credits are free. An IPv4 lookup then holds 16 query and 2 entry
-credits and an IPv6 lookup 48 and 6. The credits it does not use are free
-again six cycles after acceptance, and the rest come back as its queries
-are sent to the filter banks and as it leaves the filter stage. For
+The filter stage has 512 query credits, one per queued filter query, and 64
+entry credits, one per group of sixteen queried lengths of a lookup in
+flight. A request is accepted only when at least 48 query credits and 3
+entry credits are free. An IPv4 lookup then holds 16 query credits and 1
+entry credit, and an IPv6 lookup 48 and 3. The credits it does not use are
+free again six cycles after acceptance, and the rest come back as its
+queries are sent to the filter banks and as it leaves the filter stage. For
 example, an IPv6 lookup with 20 queried lengths gives back 28 query credits
-and 3 entry credits after six cycles, 20 query credits as its queries go
-out and 3 entry credits when its answers are complete. Intake therefore
-stalls on filter credits only when many queries wait for busy filter banks
-or many lookups of many lengths are in flight.
+and 1 entry credit after six cycles, 20 query credits as its queries go out
+and 2 entry credits when its answers are complete. Intake therefore stalls
+on filter credits only when many queries wait for busy filter banks or many
+lookups of many lengths are in flight, and each such cycle is counted at
+0x134.
 
 Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
 and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
-the response channel ready and no other traffic or engine activity. A
-lookup that probes the hash table once takes 15 cycles when no two of its
-filter queries go to one filter bank, and one cycle more for each further
-query in one bank. Each further probe of the same lookup adds at most 4
-cycles (3 as designed). A lookup with no
-positive filter length, which never probes, takes at most 10 cycles (7
-when its index entry has no mask bit set). A probe that reads an entry with
-a nonzero syndrome adds one cycle.
+the response channel ready and no other traffic or engine activity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lookup
+     - cycles
+   * - no queried length (index entry without a mask bit of its family)
+     - 7
+   * - queried lengths, none positive in the filter
+     - 10
+   * - one probe
+     - 15
+   * - two probes
+     - 18
+   * - three probes
+     - 21
+
+A lookup whose filter queries include two or more for one filter bank
+takes one cycle more for each further query in that bank. A probe that
+reads an entry with a nonzero syndrome adds one cycle.
