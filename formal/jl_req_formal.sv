@@ -19,7 +19,7 @@ module jl_req_formal (
 );
 
   localparam [11:0] POOL_MIN = 12'd48;
-  localparam [9:0] QCREDITS = 10'd320;
+  localparam [10:0] QCREDITS = 11'd512;
   localparam [6:0] ECREDITS = 7'd64;
   localparam int FAM_BIT = 144;
 
@@ -83,8 +83,8 @@ module jl_req_formal (
   wire        accept = lkp_valid && lkp_ready;
   wire        family = lkp_data[FAM_BIT];
   wire [11:0] reserve = !accept ? 12'd0 : (family ? 12'd48 : 12'd16);
-  wire [ 9:0] qreserve = !accept ? 10'd0 : (family ? 10'd48 : 10'd16);
-  wire [ 6:0] ereserve = !accept ? 7'd0 : (family ? 7'd6 : 7'd2);
+  wire [10:0] qreserve = !accept ? 11'd0 : (family ? 11'd48 : 11'd16);
+  wire [ 6:0] ereserve = !accept ? 7'd0 : (family ? 7'd3 : 7'd1);
   wire [11:0] pool_eff = ({1'b0, probe_pool} < POOL_MIN) ? POOL_MIN : {1'b0, probe_pool};
   wire [ 8:0] share = (write_share < 8'd2) ? 9'd2 : {1'b0, write_share};
   wire [ 8:0] returned = 9'(bf_ret) + 9'(prb_ret);
@@ -100,7 +100,7 @@ module jl_req_formal (
 
   // what has been taken and not yet given back
   logic [ 8:0] slots_taken_q;
-  logic [ 9:0] qcredits_taken_q;
+  logic [10:0] qcredits_taken_q;
   logic [ 6:0] ecredits_taken_q;
   logic [12:0] work_taken_q;
   logic [10:0] pool_q;
@@ -113,7 +113,7 @@ module jl_req_formal (
       work_taken_q  <= '0;
     end else begin
       slots_taken_q <= slots_taken_q + 9'(accept) - 9'(rob_free);
-      qcredits_taken_q <= qcredits_taken_q + qreserve - 10'(bf_qret);
+      qcredits_taken_q <= qcredits_taken_q + qreserve - 11'(bf_qret);
       ecredits_taken_q <= ecredits_taken_q + ereserve - 7'(bf_eret);
       work_taken_q  <= work_taken_q + 13'(reserve) - 13'(returned);
     end
@@ -135,7 +135,7 @@ module jl_req_formal (
       assume (!rob_free && bf_ret == '0 && prb_ret == '0 && bf_qret == '0 && bf_eret == '0);
     end
     if (rob_free) assume (slots_taken_q != '0);
-    assume (10'(bf_qret) <= qcredits_taken_q);
+    assume (11'(bf_qret) <= qcredits_taken_q);
     assume (7'(bf_eret) <= ecredits_taken_q);
     assume (13'(returned) <= work_taken_q);
     if (started_q && probe_pool != pool_q) begin
@@ -180,12 +180,14 @@ module jl_req_formal (
       a_slots_exact : assert (9'(dut.req_inflight_q) == slots_taken_q);
       a_slots_limit : assert (slots_taken_q <= 9'd128);
       a_slots_full : assert (slots_taken_q != 9'd128 || !lkp_ready);
-      a_qcredit_exact : assert (11'(dut.req_qfree_q) + 11'(qcredits_taken_q) == 11'(QCREDITS));
+      a_qcredit_exact : assert (12'(dut.req_qfree_q) + 12'(qcredits_taken_q) == 12'(QCREDITS));
       a_qcredit_limit : assert (qcredits_taken_q <= QCREDITS);
-      a_qcredit_short : assert (dut.req_qfree_q >= 9'd48 || !lkp_ready);
+      a_qcredit_short : assert (dut.req_qfree_q >= 10'd48 || !lkp_ready);
       a_ecredit_exact : assert (8'(dut.req_efree_q) + 8'(ecredits_taken_q) == 8'(ECREDITS));
       a_ecredit_limit : assert (ecredits_taken_q <= ECREDITS);
-      a_ecredit_short : assert (dut.req_efree_q >= 7'd6 || !lkp_ready);
+      a_ecredit_short : assert (dut.req_efree_q >= 7'd3 || !lkp_ready);
+      a_filter_admit : assert (!(lkp_enable && dut.req_qfree_q >= 10'd48 && dut.req_efree_q >= 7'd3 &&
+          slots_taken_q != 9'd128 && dut.req_credit_ok_q && !dut.req_held) || lkp_ready);
       a_work_exact : assert (13'(dut.req_outstanding_q) == work_taken_q + 13'(dut.req_ret_q));
       a_work_no_underflow : assert (dut.req_outstanding_q >= 12'(dut.req_ret_q));
       a_work_limit : assert (dut.req_outstanding_q <= pool_eff);
@@ -222,9 +224,9 @@ module jl_req_formal (
     if (rst_n && started_q) begin
       c_held : cover (dut.req_held && lkp_valid && lkp_enable);
       c_held_twice : cover (dut.req_held && since_q == share && write_share == 8'd3);
-      c_work_full : cover (work_taken_q != 13'd0 && lkp_valid && lkp_enable && !lkp_ready && slots_taken_q < 9'd128 && dut.req_qfree_q >= 9'd48 && dut.req_efree_q >= 7'd6 && !hold_req);
-      c_qcredit_short : cover (lkp_valid && lkp_enable && dut.req_qfree_q < 9'd48);
-      c_ecredit_short : cover (lkp_valid && lkp_enable && dut.req_efree_q < 7'd6 && dut.req_qfree_q >= 9'd48);
+      c_work_full : cover (work_taken_q != 13'd0 && lkp_valid && lkp_enable && !lkp_ready && slots_taken_q < 9'd128 && dut.req_qfree_q >= 10'd48 && dut.req_efree_q >= 7'd3 && !hold_req);
+      c_qcredit_short : cover (lkp_valid && lkp_enable && dut.req_qfree_q < 10'd48);
+      c_ecredit_short : cover (lkp_valid && lkp_enable && dut.req_efree_q < 7'd3 && dut.req_qfree_q >= 10'd48);
       c_work_at_pool : cover (dut.req_outstanding_q == pool_eff && probe_pool == 11'd100);
       c_accept_after_return : cover (accept && family && work_taken_q > 13'd40);
     end
