@@ -527,11 +527,15 @@ query stream and have not been through a coverage run yet.
    * - a lookup with more than 32 queries
      - ``jl_cov_bf``: a second query for some lane in the pack register
      - not yet run
-   * - a lookup of six reassembly entries, the ring more than half full
-     - ``jl_cov_bf``: span 6 in the pack register, ring occupancy over 32
+   * - a lookup of three reassembly entries, the ring more than half full
+     - ``jl_cov_bf``: span 3 in the pack register, ring occupancy over 32
      - not yet run
    * - two lookups released in one cycle
      - ``jl_cov_bf``: the pair release of ``jl_bf_reasm``
+     - not yet run
+   * - a pair of releases to both ``jl_rob`` ports, to both probe ports,
+       and to one of each
+     - ``jl_cov_bf`` (``c_pair_rob``, ``c_pair_prb``, ``c_pair_mixed``)
      - not yet run
    * - a lookup with no query sent on in its allocation cycle
      - ``jl_cov_bf``: the release from the pack register at an empty ring
