@@ -628,8 +628,9 @@ Timing at the boundaries
    hop 0. An uncorrectable entry read by a lookup is presented with short
    valid 0 and an empty mask. The ``*_stat_*`` events of ``jl_req``,
    ``jl_bf`` and ``jl_prb`` are registered and may trail their event by up
-   to three cycles, and ``bf_stat_positives`` counts a lookup's positive
-   lengths when it is released.
+   to three cycles. ``bf_stat_positives`` counts a lookup's positive
+   lengths when it is released, and ``bf_stat_bypass`` (2 bits) the lookups
+   on the two ``jl_rob`` ports in the cycle.
 
 Error records and statistics
    ``*_err_valid`` with a 64-bit ``*_err_rec`` (word 1 in bits 63:32, word 0
