@@ -87,9 +87,9 @@ module jl_bf_bank_formal #(
     if (!started_q) assume (!rst_n);
   end
 
-  // the issue stage's contract: port 1 only with port 0, never past the depth
+  // the issue stage's contract: never past the depth; either port may come
+  // alone
   always @(*) begin
-    assume (!in_valid[1] || in_valid[0]);
     assume ($countones(occupied) + $countones(in_valid) <= DEPTH);
   end
 
@@ -229,6 +229,8 @@ module jl_bf_bank_formal #(
       c_group : cover ($countones(dut.bk_read_q) >= 3);
       c_late : cover (answered_q && answer_due_q && answer_late_q);
       c_bad : cover (answered_q && answer_due_q && ^answer_data_q);
+      c_port1_last : cover (in_valid == 2'b10 && $countones(occupied) == DEPTH - 1 && take);
+      c_swap : cover (dut.bk_in_swap && dut.bk_read);
     end
   end
 

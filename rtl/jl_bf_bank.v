@@ -73,6 +73,10 @@ module jl_bf_bank #(
   reg     [      BF_WORD_AW-1:0] bk_pick_word;
   reg     [           DEPTH-1:0] bk_slot0;
   reg     [           DEPTH-1:0] bk_slot1;
+  reg     [           DEPTH-1:0] bk_free0;
+  reg     [           DEPTH-1:0] bk_free1;
+  reg     [           DEPTH-1:0] bk_first;
+  reg     [           DEPTH-1:0] bk_second;
   reg                            bk_seen;
   reg                            bk_found;
   reg     [           DEPTH-1:0] bk_cover;
@@ -112,8 +116,14 @@ module jl_bf_bank #(
   assign ram_en = init_go || wr_claim || bk_read;
   assign ram_we = init_go || wr_claim;
 
-  // Word to read: the oldest waiting query, else the first incoming one.
-  // The ports serve the even and the odd lanes, so port 1 can come alone.
+  // Two queries that arrive together are taken in stream order, judged from
+  // their reassembly tags modulo the tag space. Two queries more than half
+  // the ring apart can be misjudged, which only delays a read. Port 1 can
+  // also come alone, because the ports serve the even and the odd lanes.
+  wire [TAG_W-1:0] bk_tag_gap = in_tag[0+:TAG_W] - in_tag[TAG_W+:TAG_W];
+  wire bk_in_swap = (in_valid == 2'b11) && !bk_tag_gap[TAG_W-1];
+
+  // word to read: the oldest waiting query, else the older incoming one
   always @* begin
     bk_pick_word = {BF_WORD_AW{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -128,30 +138,34 @@ module jl_bf_bank #(
       end
     end
     if (!bk_any_wait) begin
-      bk_pick_word = in_valid[0] ? in_word[0+:BF_WORD_AW] : in_word[BF_WORD_AW+:BF_WORD_AW];
+      bk_pick_word = (in_valid[0] && !bk_in_swap) ? in_word[0+:BF_WORD_AW] :
+          in_word[BF_WORD_AW+:BF_WORD_AW];
     end
   end
 
-  // free entries for the incoming queries
+  // free entries for the incoming queries; port 1 alone takes the first
   always @* begin
-    bk_slot0 = {DEPTH{1'b0}};
-    bk_slot1 = {DEPTH{1'b0}};
+    bk_free0 = {DEPTH{1'b0}};
+    bk_free1 = {DEPTH{1'b0}};
     bk_seen  = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (!bk_valid_q[i] && !bk_seen) begin
-        bk_slot0[i] = 1'b1;
+        bk_free0[i] = 1'b1;
         bk_seen = 1'b1;
       end
     end
     bk_seen = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (!bk_valid_q[i] && !bk_slot0[i] && !bk_seen) begin
-        bk_slot1[i] = 1'b1;
+      if (!bk_valid_q[i] && !bk_free0[i] && !bk_seen) begin
+        bk_free1[i] = 1'b1;
         bk_seen = 1'b1;
       end
     end
+    bk_slot0 = bk_free0;
+    bk_slot1 = bk_free1;
     if (!in_valid[0]) begin
       bk_slot0 = {DEPTH{1'b0}};
+      bk_slot1 = bk_free0;
     end
     if (!in_valid[1]) begin
       bk_slot1 = {DEPTH{1'b0}};
@@ -167,11 +181,14 @@ module jl_bf_bank #(
     bk_in_cover[1] = bk_read && in_valid[1] && (in_word[BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
   end
 
-  // age order: a new query is younger than every other, port 0 older than port 1
+  // age order: a new query is younger than every other, and of two new ones
+  // the one later in the stream is the younger
   always @* begin
+    bk_first = bk_in_swap ? bk_slot1 : bk_slot0;
+    bk_second = bk_in_swap ? bk_slot0 : bk_slot1;
     bk_age_next = bk_age_q;
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (bk_slot0[i]) begin
+      if (bk_first[i]) begin
         for (j = 0; j < DEPTH; j = j + 1) begin
           bk_age_next[i*DEPTH+j] = 1'b0;
           bk_age_next[j*DEPTH+i] = (j != i);
@@ -179,7 +196,7 @@ module jl_bf_bank #(
       end
     end
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (bk_slot1[i]) begin
+      if (bk_second[i]) begin
         for (j = 0; j < DEPTH; j = j + 1) begin
           bk_age_next[i*DEPTH+j] = 1'b0;
           bk_age_next[j*DEPTH+i] = (j != i);
