@@ -9,10 +9,10 @@ bmc: depth 10
 map: mode prove
 map: depth 1
 cover: mode cover
-cover: depth 10
+cover: depth 12
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 map: smtbmc yices
 cover: smtbmc yices
 

@@ -1,6 +1,6 @@
 // Formal harness for jl_bf_reasm
 module jl_bf_reasm_formal #(
-    parameter RA_AW = 3,
+    parameter RA_AW = 2,
     parameter NPORTS = 8
 ) (
     input logic clk,
@@ -15,26 +15,34 @@ module jl_bf_reasm_formal #(
 
     input logic [          NPORTS-1:0] ans_valid_in,
     input logic [          NPORTS-1:0] ans_pos_in,
-    input logic [NPORTS*(RA_AW+3)-1:0] ans_tag_in
+    input logic [NPORTS*(RA_AW+4)-1:0] ans_tag_in
 );
 
   localparam DEPTH = 1 << RA_AW;
-  localparam TAG_W = RA_AW + 3;
-  localparam SLOTS = DEPTH * 8;
+  localparam TAG_W = RA_AW + 4;
+  localparam SLOTS = DEPTH * 16;
   localparam CW = 10;
 
   // what the pack register would hold
   logic [   47:0] queried;
   logic [    5:0] total;
   logic [    2:0] span;
+  logic [   35:0] above;
   logic [   98:0] ctx;
   logic [    6:0] next_in_q;
   logic [RA_AW:0] tail_q;
 
   assign queried = alloc_uncorrectable ? 48'd0 : alloc_mask;
   assign total = 6'($countones(queried));
-  assign span = (alloc_follow || total == 6'd0) ? 3'd1 : 3'(total[5:3]) + 3'(total[2:0] != 3'd0);
+  assign span = (alloc_follow || total == 6'd0) ? 3'd1 : 3'(total[5:4]) + 3'(total[3:0] != 4'd0);
   assign ctx = {alloc_uncorrectable, 20'd0, 5'd0, alloc_short_valid, 64'd0, 1'b0, next_in_q};
+
+  always @(*) begin
+    for (int g = 0; g < 6; g++) begin
+      above[g*6+:6] = '0;
+      for (int h = g + 1; h < 6; h++) above[g*6+:6] = above[g*6+:6] + 6'($countones(queried[h*8+:8]));
+    end
+  end
 
   logic [        31:0] ans_valid;
   logic [        31:0] ans_pos;
@@ -44,14 +52,14 @@ module jl_bf_reasm_formal #(
   assign ans_pos = {{(32 - NPORTS) {1'b0}}, ans_pos_in};
   assign ans_tag = {{((32 - NPORTS) * TAG_W) {1'b0}}, ans_tag_in};
 
-  logic             prb_valid_q;
-  logic [      6:0] prb_slot_q;
-  logic [     47:0] prb_pos_q;
-  logic             rob_valid_q;
-  logic [      6:0] rob_slot_q;
-  logic [      1:0] rob_kind_q;
-  logic [      6:0] credit_ret_q;
-  logic [      3:0] ecredit_ret_q;
+  logic [      1:0] prb_valid_q;
+  logic [     13:0] prb_slot_q;
+  logic [     95:0] prb_pos_q;
+  logic [      1:0] rob_valid_q;
+  logic [     13:0] rob_slot_q;
+  logic [      3:0] rob_kind_q;
+  logic [      6:0] credit_ret;
+  logic [      3:0] ecredit_ret;
   logic [      6:0] stat_positives_q;
   logic [  RA_AW:0] occupancy;
   logic             pair;
@@ -60,37 +68,51 @@ module jl_bf_reasm_formal #(
   jl_bf_reasm #(
       .RA_AW(RA_AW)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (alloc_valid),
-      .alloc_entry      (tail_q[RA_AW-1:0]),
-      .alloc_span       (span),
-      .alloc_total      (total),
-      .alloc_follow     (alloc_follow),
-      .alloc_queried    (queried),
-      .alloc_ctx        (ctx),
-      .ans_valid        (ans_valid),
-      .ans_pos          (ans_pos),
-      .ans_tag          (ans_tag),
-      .prb_valid_q      (prb_valid_q),
-      .prb_slot_q       (prb_slot_q),
-      .prb_family_q     (),
-      .prb_prefix_q     (),
-      .prb_pos_q        (prb_pos_q),
-      .prb_short_valid_q(),
-      .prb_short_len_q  (),
-      .prb_short_nh_q   (),
-      .rob_valid_q      (rob_valid_q),
-      .rob_slot_q       (rob_slot_q),
-      .rob_kind_q       (rob_kind_q),
-      .rob_nh_q         (),
-      .rob_len_q        (),
-      .credit_ret_q     (credit_ret_q),
-      .ecredit_ret_q    (ecredit_ret_q),
-      .stat_positives_q (stat_positives_q),
-      .occupancy        (occupancy),
-      .pair             (pair),
-      .pending          (pending)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (alloc_valid),
+      .alloc_entry       (tail_q[RA_AW-1:0]),
+      .alloc_span        (span),
+      .alloc_total       (total),
+      .alloc_follow      (alloc_follow),
+      .alloc_queried     (queried),
+      .alloc_group_above (above),
+      .alloc_ctx         (ctx),
+      .ans_valid         (ans_valid),
+      .ans_pos           (ans_pos),
+      .ans_tag           (ans_tag),
+      .prb0_valid_q      (prb_valid_q[0]),
+      .prb0_slot_q       (prb_slot_q[0+:7]),
+      .prb0_family_q     (),
+      .prb0_prefix_q     (),
+      .prb0_pos_q        (prb_pos_q[0+:48]),
+      .prb0_short_valid_q(),
+      .prb0_short_len_q  (),
+      .prb0_short_nh_q   (),
+      .prb1_valid_q      (prb_valid_q[1]),
+      .prb1_slot_q       (prb_slot_q[7+:7]),
+      .prb1_family_q     (),
+      .prb1_prefix_q     (),
+      .prb1_pos_q        (prb_pos_q[48+:48]),
+      .prb1_short_valid_q(),
+      .prb1_short_len_q  (),
+      .prb1_short_nh_q   (),
+      .rob0_valid_q      (rob_valid_q[0]),
+      .rob0_slot_q       (rob_slot_q[0+:7]),
+      .rob0_kind_q       (rob_kind_q[0+:2]),
+      .rob0_nh_q         (),
+      .rob0_len_q        (),
+      .rob1_valid_q      (rob_valid_q[1]),
+      .rob1_slot_q       (rob_slot_q[7+:7]),
+      .rob1_kind_q       (rob_kind_q[2+:2]),
+      .rob1_nh_q         (),
+      .rob1_len_q        (),
+      .credit_ret        (credit_ret),
+      .ecredit_ret       (ecredit_ret),
+      .stat_positives_q  (stat_positives_q),
+      .occupancy         (occupancy),
+      .pair              (pair),
+      .pending           (pending)
   );
 
   // reset in the first cycle
@@ -100,24 +122,14 @@ module jl_bf_reasm_formal #(
     if (!started_q) assume (!rst_n);
   end
 
-  function automatic logic [29:0] bases(logic [47:0] mask);
-    logic [29:0] result;
-    logic [ 5:0] above = '0;
-    for (int g = 5; g > 0; g--) begin
-      above = above + 6'($countones(mask[g*8+:8]));
-      result[(g-1)*6+:6] = above;
-    end
-    return result;
-  endfunction
-
   function automatic logic [1:0] kind_of(logic unc, logic sv);
     return unc ? 2'd2 : (sv ? 2'd1 : 2'd0);
   endfunction
 
   // lookups allocated and not yet released, and entries reserved
-  logic [    7:0] live_q;
-  logic [    7:0] held_q;
-  logic [    1:0] released_now;
+  logic [7:0] live_q;
+  logic [7:0] held_q;
+  logic [1:0] released_now;
 
   assign released_now = 2'(dut.ra_bypass) + (dut.ra_release ? 2'd1 + 2'(pair) : 2'd0);
 
@@ -142,8 +154,8 @@ module jl_bf_reasm_formal #(
 
   // Answers only for pending slots, each once, and no sooner than three
   // cycles after the allocation of the slot's entry (issue, bank read and
-  // test each take a cycle). Port p answers slot p of any entry, so a
-  // lookup of six entries can finish within the depth of the check.
+  // test each take a cycle). Port p answers slot p or p + 8 of any entry,
+  // so a lookup of three entries can finish within the depth of the check.
   logic [1:0] age_q[DEPTH];
   logic [SLOTS-1:0] hit_now;
   logic [SLOTS-1:0] set_now;
@@ -163,7 +175,7 @@ module jl_bf_reasm_formal #(
     for (int p = 0; p < NPORTS; p++) assume (ans_tag_in[p*TAG_W+:3] == 3'(p));
     assume ((hit_now & ~pending) == '0);
     for (int e = 0; e < DEPTH; e++) begin
-      if (age_q[e] < 2'd2) assume (hit_now[e*8+:8] == 8'd0);
+      if (age_q[e] < 2'd2) assume (hit_now[e*16+:16] == 16'd0);
     end
   end
 
@@ -173,7 +185,6 @@ module jl_bf_reasm_formal #(
   localparam [1:0] C_IDLE = 2'd0;
   localparam [1:0] C_WAIT = 2'd1;
   localparam [1:0] C_OUT = 2'd2;
-  localparam [1:0] C_DONE = 2'd3;
 
   logic [      1:0] c_state_q;
   logic [      6:0] c_no_q;
@@ -192,10 +203,10 @@ module jl_bf_reasm_formal #(
   logic [     47:0] c_hit;
   logic [     47:0] c_set;
   always @(*) begin
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 3; k++) begin
       automatic logic [RA_AW-1:0] at = c_entry_q + RA_AW'(k);
-      c_hit[k*8+:8] = (k < c_span_q) ? hit_now[at*8+:8] : 8'd0;
-      c_set[k*8+:8] = (k < c_span_q) ? set_now[at*8+:8] : 8'd0;
+      c_hit[k*16+:16] = (k < c_span_q) ? hit_now[at*16+:16] : 16'd0;
+      c_set[k*16+:16] = (k < c_span_q) ? set_now[at*16+:16] : 16'd0;
     end
   end
 
@@ -207,12 +218,21 @@ module jl_bf_reasm_formal #(
   wire        c_head_rel = c_as_head && dut.ra_release;
   wire        c_pair_rel = c_as_next && pair;
   wire        c_bypass = c_alloc && dut.ra_bypass;
+  wire        c_port = c_no_q[0];
 
-  // C's result as the stage gives it: the release register a cycle after
-  // release, the positive lengths a cycle later. A lookup paired with the
-  // head, or sent on in its allocation cycle, goes to jl_rob directly.
+  // Positive slots by rank of the lookup released last, as the harness
+  // sees them: the head's at its release, the second's at a pair. A
+  // follower takes its leader's.
+  logic [47:0] last_posr_q;
+  logic [47:0] last_posr_now;
+  logic [47:0] head_posr;
+  always @(*) begin
+    head_posr = dut.ra_head_follow ? last_posr_q : dut.ra_head_rank_pos;
+    last_posr_now = c_as_head ? last_posr_q : (c_as_next ? head_posr : last_posr_q);
+  end
+
+  // C in the release register (c_rel_q[0]) and a cycle later (c_rel_q[1])
   logic [1:0] c_rel_q;
-  logic       c_direct_q;
   logic       c_prb_q;
   logic [47:0] c_rel_posr_q;
   logic [47:0] c_exp_pos_q;
@@ -238,7 +258,6 @@ module jl_bf_reasm_formal #(
         if (c_bypass) begin
           c_state_q    <= C_OUT;
           c_rel_q[0]   <= 1'b1;
-          c_direct_q   <= 1'b1;
           c_prb_q      <= 1'b0;
           c_rel_posr_q <= 48'd0;
         end else begin
@@ -250,27 +269,26 @@ module jl_bf_reasm_formal #(
         if (c_head_rel || c_pair_rel) begin
           c_state_q    <= C_OUT;
           c_rel_q[0]   <= 1'b1;
-          c_direct_q   <= c_pair_rel;
-          c_prb_q      <= c_head_rel && dut.ra_to_prb;
-          c_rel_posr_q <= c_posr_now;
+          c_prb_q      <= c_follow_q ? (last_posr_now != 48'd0) : (c_posr_now != 48'd0);
+          c_rel_posr_q <= c_follow_q ? last_posr_now : c_posr_now;
         end else begin
           c_ahead_q <= c_ahead_q - 8'(released_now);
         end
       end
       if (c_rel_q[0]) begin
-        c_exp_pos_q <= dut.ra_pos_calc;
+        c_exp_pos_q <= dut.ra_pos[c_port*48+:48];
       end
     end
   end
 
   // Outputs in release order. jl_rob is fed from the release register and
-  // jl_prb a cycle later, so the jl_rob port delayed by a cycle and the
-  // jl_prb port speak of the same release, the probe result first.
-  logic        rob_d_valid_q;
-  logic [ 6:0] rob_d_slot_q;
-  logic [ 1:0] rob_d_kind_q;
+  // jl_prb a cycle later, so the jl_rob ports delayed by a cycle and the
+  // jl_prb ports speak of the same release: slot out_no on the port of its
+  // parity, and out_no + 1 on the other when two leave.
+  logic [ 1:0] rob_d_valid_q;
+  logic [13:0] rob_d_slot_q;
+  logic [ 3:0] rob_d_kind_q;
   logic [ 6:0] out_no_q;
-  logic [47:0] last_out_q;
 
   // running sums for the credit balances
   logic [CW-1:0] total_sum_q;
@@ -281,6 +299,14 @@ module jl_bf_reasm_formal #(
   logic [CW-1:0] positives_sum_q;
   logic [   2:0] quiet_q;
 
+  wire  [ 1:0] out_valid = rob_d_valid_q | prb_valid_q;
+  wire  [ 1:0] out_count = 2'(out_valid[0]) + 2'(out_valid[1]);
+  wire  [ 6:0] out_next = out_no_q + 7'd1;
+
+  function automatic logic [6:0] out_slot(input int port);
+    return prb_valid_q[port] ? prb_slot_q[port*7+:7] : rob_d_slot_q[port*7+:7];
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_in_q       <= '0;
@@ -289,9 +315,9 @@ module jl_bf_reasm_formal #(
       live_q          <= '0;
       held_q          <= '0;
       for (int e = 0; e < DEPTH; e++) age_q[e] <= 2'd3;
-      rob_d_valid_q   <= 1'b0;
+      rob_d_valid_q   <= 2'b00;
       out_no_q        <= '0;
-      last_out_q      <= '0;
+      last_posr_q     <= '0;
       total_sum_q     <= '0;
       span_sum_q      <= '0;
       pos_sum_q       <= '0;
@@ -309,21 +335,22 @@ module jl_bf_reasm_formal #(
         tail_q         <= tail_q + (RA_AW + 1)'(span);
         prev_queried_q <= queried;
       end
+      if (dut.ra_bypass) last_posr_q <= 48'd0;
+      else if (dut.ra_release) last_posr_q <= dut.ra_pair ? dut.ra_next_spos : head_posr;
       live_q <= live_q + 8'(alloc_valid) - 8'(released_now);
-      held_q <= held_q + (alloc_valid ? 8'(span) : 8'd0) - 8'(ecredit_ret_q);
+      held_q <= held_q + (alloc_valid ? 8'(span) : 8'd0) - 8'(ecredit_ret);
       rob_d_valid_q <= rob_valid_q;
       rob_d_slot_q <= rob_slot_q;
       rob_d_kind_q <= rob_kind_q;
-      out_no_q <= out_no_q + 7'(prb_valid_q) + 7'(rob_d_valid_q);
-      if (rob_d_valid_q) last_out_q <= 48'd0;
-      else if (prb_valid_q) last_out_q <= prb_pos_q;
+      out_no_q <= out_no_q + 7'(out_count);
       total_sum_q <= total_sum_q + (alloc_valid ? CW'(total) : '0);
       span_sum_q <= span_sum_q + (alloc_valid ? CW'(span) : '0);
-      pos_sum_q <= pos_sum_q + (prb_valid_q ? CW'($countones(prb_pos_q)) : '0);
-      credit_sum_q <= credit_sum_q + CW'(credit_ret_q);
-      ecredit_sum_q <= ecredit_sum_q + CW'(ecredit_ret_q);
+      pos_sum_q <= pos_sum_q + (prb_valid_q[0] ? CW'($countones(prb_pos_q[0+:48])) : '0) +
+          (prb_valid_q[1] ? CW'($countones(prb_pos_q[48+:48])) : '0);
+      credit_sum_q <= credit_sum_q + CW'(credit_ret);
+      ecredit_sum_q <= ecredit_sum_q + CW'(ecredit_ret);
       positives_sum_q <= positives_sum_q + CW'(stat_positives_q);
-      if (live_q != 8'd0 || alloc_valid || prb_valid_q || rob_valid_q) quiet_q <= '0;
+      if (live_q != 8'd0 || alloc_valid || prb_valid_q != 2'b00 || rob_valid_q != 2'b00) quiet_q <= '0;
       else if (quiet_q != 3'd7) quiet_q <= quiet_q + 3'd1;
     end
   end
@@ -335,36 +362,38 @@ module jl_bf_reasm_formal #(
 
   always @(*) begin
     if (rst_n && started_q) begin
-      // results in arrival order, each lookup once
-      a_order_prb : assert (!prb_valid_q || prb_slot_q == out_no_q);
-      a_order_rob : assert (!rob_d_valid_q || rob_d_slot_q == out_no_q + 7'(prb_valid_q));
-      a_not_ahead : assert (7'(next_in_q - out_no_q) <= 7'(DEPTH + 2));
+      // results in arrival order, each lookup once, each on its parity's port
+      a_port_one : assert ((rob_d_valid_q & prb_valid_q) == 2'b00);
+      a_order_first : assert (out_count == 2'd0 || (out_valid[out_no_q[0]] &&
+          out_slot(out_no_q[0]) == out_no_q));
+      a_order_second : assert (out_count != 2'd2 || out_slot(out_next[0]) == out_next);
+      a_not_ahead : assert (7'(next_in_q - out_no_q) <= 7'(DEPTH + 4));
       // ring state against the lookups in it
       a_empty : assert ((dut.ra_head_q == dut.ra_tail_q) == (live_q == 8'd0));
+      a_head_valid : assert (dut.ra_empty == (live_q == 8'd0));
       a_tail : assert (dut.ra_tail_q == tail_q);
       a_bypass : assert (dut.ra_bypass == (alloc_valid && live_q == 8'd0 && !alloc_follow && total == 6'd0));
-      a_ecredit_held : assert (held_q == 8'(occupancy) + 8'(ecredit_ret_q));
+      a_ecredit_held : assert (held_q == 8'(occupancy) + 8'(ecredit_ret));
+      a_pair_head : assert (!pair || dut.ra_release);
       // the chosen lookup: at the head it is released exactly when none of
-      // its slots is open, counting this cycle's answers
+      // its slots is open, counting this cycle's answers, and right behind
+      // the head it leaves with the head whenever it is complete too
       a_c_head : assert (!c_as_head || dut.ra_head_q[RA_AW-1:0] == c_entry_q);
       a_c_release : assert (!c_as_head || dut.ra_release == c_complete);
-      // behind the head it goes to jl_rob with it when it had all its
-      // answers and no positive slot at the start of the cycle
-      a_c_pair : assert (!(c_as_next && dut.ra_release) ||
-          pair == (dut.ra_to_prb && c_span_q == 3'd1 && !c_follow_q && c_open_q == 48'd0 &&
-                   c_posr_q == 48'd0));
+      a_c_pair : assert (!(c_as_next && dut.ra_release) || pair == c_complete);
       // the release register holds C's record and positive slots
-      a_c_rel : assert (!c_rel_q[0] || c_direct_q || (dut.ra_rel_valid_q &&
-          dut.ra_rel_follow_q == c_follow_q && dut.ra_rel_queried_q == c_queried_q &&
-          (c_follow_q || c_total_q == 6'd0 || dut.ra_rel_base_q == bases(c_queried_q)) &&
-          (c_follow_q || dut.ra_rel_spos_q == c_rel_posr_q)));
-      // C's result: its port, its slot in the order, its positive lengths
-      a_c_port : assert (!c_out_now || c_follow_q || c_prb_q == (c_rel_posr_q != 48'd0));
-      a_c_prb : assert (!c_out_prb || (prb_valid_q && prb_slot_q == c_no_q &&
-          prb_pos_q == (c_follow_q ? last_out_q : c_exp_pos_q)));
-      a_c_rob : assert (!c_out_rob || (rob_d_valid_q && rob_d_slot_q == c_no_q &&
-          rob_d_kind_q == kind_of(c_unc_q, c_sv_q) && (!c_follow_q || last_out_q == 48'd0)));
-      a_c_prb_nonzero : assert (!prb_valid_q || prb_pos_q != 48'd0);
+      a_c_rel : assert (!c_rel_q[0] || (dut.ra_rel_valid_q[c_port] &&
+          dut.ra_rel_prb_q[c_port] == c_prb_q &&
+          dut.ra_rel_queried_q[c_port*48+:48] == c_queried_q &&
+          dut.ra_rel_spos_q[c_port*48+:48] == c_rel_posr_q));
+      // C's result: its port, its slot, its positive lengths
+      a_c_port : assert (!c_out_now || c_prb_q == (c_rel_posr_q != 48'd0));
+      a_c_prb : assert (!c_out_prb || (prb_valid_q[c_port] && prb_slot_q[c_port*7+:7] == c_no_q &&
+          prb_pos_q[c_port*48+:48] == c_exp_pos_q));
+      a_c_rob : assert (!c_out_rob || (rob_d_valid_q[c_port] && rob_d_slot_q[c_port*7+:7] == c_no_q &&
+          rob_d_kind_q[c_port*2+:2] == kind_of(c_unc_q, c_sv_q)));
+      a_prb_nonzero : assert ((!prb_valid_q[0] || prb_pos_q[0+:48] != 48'd0) &&
+          (!prb_valid_q[1] || prb_pos_q[48+:48] != 48'd0));
       // credits balance once the stage is idle
       a_credit : assert (quiet_q < 3'd4 || credit_sum_q == total_sum_q - pos_sum_q);
       a_positives : assert (quiet_q < 3'd4 || positives_sum_q == pos_sum_q);
@@ -376,9 +405,9 @@ module jl_bf_reasm_formal #(
   logic c_open_ok;
   always @(*) begin
     c_open_ok = 1'b1;
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 3; k++) begin
       automatic logic [RA_AW-1:0] at = c_entry_q + RA_AW'(k);
-      if (k < c_span_q && pending[at*8+:8] != c_open_q[k*8+:8]) c_open_ok = 1'b0;
+      if (k < c_span_q && pending[at*16+:16] != c_open_q[k*16+:16]) c_open_ok = 1'b0;
     end
     if (rst_n && started_q) begin
       a_c_open : assert (c_state_q != C_WAIT || c_open_ok);
@@ -388,9 +417,11 @@ module jl_bf_reasm_formal #(
   // reachability
   always @(*) begin
     if (rst_n && started_q) begin
-      c_pair : cover (prb_valid_q && rob_valid_q);
-      c_paired_chosen : cover (c_out_rob && c_direct_q && c_span_q == 3'd1 && c_total_q != 6'd0);
+      c_pair_prb : cover (prb_valid_q == 2'b11);
+      c_pair_rob : cover (rob_valid_q == 2'b11);
+      c_pair_chosen : cover (c_out_now && c_rel_q[1] && out_count == 2'd2 && c_span_q == 3'd2);
       c_follow_prb : cover (c_out_prb && c_follow_q);
+      c_follow_pair : cover (c_out_prb && c_follow_q && out_count == 2'd2);
       c_span3 : cover (c_out_prb && c_span_q == 3'd3);
       c_full : cover (occupancy == (RA_AW + 1)'(DEPTH));
       c_bypass_chosen : cover (c_bypass);

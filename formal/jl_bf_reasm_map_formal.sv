@@ -6,7 +6,7 @@ module jl_bf_reasm_map_formal (
     input logic [47:0] by_rank
 );
 
-  logic [29:0] base;
+  logic [35:0] above;
   logic [47:0] pos;
 
   // the rank of a length counts the queried lengths above it
@@ -23,18 +23,18 @@ module jl_bf_reasm_map_formal (
   endfunction
 
   always @(*) begin
-    automatic logic [5:0] above = '0;
-    for (int g = 5; g > 0; g--) begin
-      above = above + 6'($countones(queried[g*8+:8]));
-      base[(g-1)*6+:6] = above;
+    automatic logic [5:0] sum = '0;
+    for (int g = 5; g >= 0; g--) begin
+      above[g*6+:6] = sum;
+      sum = sum + 6'($countones(queried[g*8+:8]));
     end
   end
 
   jl_bf_poslen dut (
-      .queried(queried),
-      .by_rank(by_rank),
-      .base   (base),
-      .pos    (pos)
+      .queried    (queried),
+      .by_rank    (by_rank),
+      .group_above(above),
+      .pos        (pos)
   );
 
   always @(*) begin
