@@ -9,6 +9,7 @@ module jl_req_formal (
     input logic        lkp_enable,
     input logic [ 7:0] write_share,
     input logic [10:0] probe_pool,
+    input logic [ 7:0] lkp_limit,
 
     input logic       rob_free,
     input logic [6:0] bf_ret,
@@ -48,6 +49,7 @@ module jl_req_formal (
       .csr_seed             ('0),
       .csr_write_share      (write_share),
       .csr_probe_pool       (probe_pool),
+      .csr_lkp_limit        (lkp_limit),
       .req_rob_alloc_valid  (alloc_valid),
       .req_rob_alloc_slot   (alloc_slot),
       .req_rob_alloc_tag    (alloc_tag),
@@ -129,8 +131,10 @@ module jl_req_formal (
   end
 
   // Input contract. A credit comes back only after it was taken, and the
-  // pool changes only while intake is off and nothing is in flight.
+  // pool changes only while intake is off and nothing is in flight. The
+  // lookup limit arrives clamped to 8 to 128 and may change in any cycle.
   always @(*) begin
+    assume (lkp_limit >= 8'd8 && lkp_limit <= 8'd128);
     if (!rst_n) begin
       assume (!rob_free && bf_ret == '0 && prb_ret == '0 && bf_qret == '0 && bf_eret == '0);
     end
@@ -141,6 +145,14 @@ module jl_req_formal (
     if (started_q && probe_pool != pool_q) begin
       assume (!lkp_enable && work_taken_q == '0 && dut.req_ret_q == '0);
     end
+  end
+
+  // the limit at 8 with ten or more lookups in flight, seen once
+  logic limit_lowered_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) limit_lowered_q <= 1'b0;
+    else if (lkp_limit == 8'd8 && slots_taken_q >= 9'd10) limit_lowered_q <= 1'b1;
   end
 
   // cycles since the last held cycle, saturating
@@ -180,6 +192,7 @@ module jl_req_formal (
       a_slots_exact : assert (9'(dut.req_inflight_q) == slots_taken_q);
       a_slots_limit : assert (slots_taken_q <= 9'd128);
       a_slots_full : assert (slots_taken_q != 9'd128 || !lkp_ready);
+      a_slots_at_limit : assert (slots_taken_q < 9'(lkp_limit) || !lkp_ready);
       a_qcredit_exact : assert (12'(dut.req_qfree_q) + 12'(qcredits_taken_q) == 12'(QCREDITS));
       a_qcredit_limit : assert (qcredits_taken_q <= QCREDITS);
       a_qcredit_short : assert (dut.req_qfree_q >= 10'd48 || !lkp_ready);
@@ -187,7 +200,7 @@ module jl_req_formal (
       a_ecredit_limit : assert (ecredits_taken_q <= ECREDITS);
       a_ecredit_short : assert (dut.req_efree_q >= 7'd3 || !lkp_ready);
       a_filter_admit : assert (!(lkp_enable && dut.req_qfree_q >= 10'd48 && dut.req_efree_q >= 7'd3 &&
-          slots_taken_q != 9'd128 && dut.req_credit_ok_q && !dut.req_held) || lkp_ready);
+          slots_taken_q < 9'(lkp_limit) && dut.req_credit_ok_q && !dut.req_held) || lkp_ready);
       a_work_exact : assert (13'(dut.req_outstanding_q) == work_taken_q + 13'(dut.req_ret_q));
       a_work_no_underflow : assert (dut.req_outstanding_q >= 12'(dut.req_ret_q));
       a_work_limit : assert (dut.req_outstanding_q <= pool_eff);
@@ -224,7 +237,10 @@ module jl_req_formal (
     if (rst_n && started_q) begin
       c_held : cover (dut.req_held && lkp_valid && lkp_enable);
       c_held_twice : cover (dut.req_held && since_q == share && write_share == 8'd3);
-      c_work_full : cover (work_taken_q != 13'd0 && lkp_valid && lkp_enable && !lkp_ready && slots_taken_q < 9'd128 && dut.req_qfree_q >= 10'd48 && dut.req_efree_q >= 7'd3 && !hold_req);
+      c_work_full : cover (work_taken_q != 13'd0 && lkp_valid && lkp_enable && !lkp_ready && slots_taken_q < 9'(lkp_limit) && dut.req_qfree_q >= 10'd48 && dut.req_efree_q >= 7'd3 && !hold_req);
+      c_at_limit : cover (lkp_valid && lkp_enable && slots_taken_q == 9'(lkp_limit) && lkp_limit == 8'd9);
+      c_below_count : cover (lkp_valid && lkp_enable && slots_taken_q > 9'(lkp_limit) + 9'd1);
+      c_accept_after_lower : cover (accept && limit_lowered_q && lkp_limit == 8'd8);
       c_qcredit_short : cover (lkp_valid && lkp_enable && dut.req_qfree_q < 10'd48);
       c_ecredit_short : cover (lkp_valid && lkp_enable && dut.req_efree_q < 7'd3 && dut.req_qfree_q >= 10'd48);
       c_work_at_pool : cover (dut.req_outstanding_q == pool_eff && probe_pool == 11'd100);

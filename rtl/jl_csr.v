@@ -39,6 +39,7 @@ module jl_csr (
     output wire [   7:0] csr_write_share,
     output wire [   5:0] csr_kick_limit,
     output wire [  10:0] csr_probe_pool,
+    output wire [   7:0] csr_lkp_limit,
     output wire [  31:0] csr_fcnt_base,
     output wire [  31:0] csr_lcnt_base,
     output wire [6263:0] csr_seed,
@@ -109,6 +110,7 @@ module jl_csr (
   localparam [CSR_AW-1:0] RA_PROBE_POOL = 10'h00A;
   localparam [CSR_AW-1:0] RA_FCNT_BASE = 10'h00B;
   localparam [CSR_AW-1:0] RA_LCNT_BASE = 10'h00C;
+  localparam [CSR_AW-1:0] RA_LKP_LIMIT = 10'h00D;
   localparam [CSR_AW-1:0] RA_SEED_ROW = 10'h010;
   localparam [CSR_AW-1:0] RA_SEED_DATA0 = 10'h011;
   localparam [CSR_AW-1:0] RA_SEED_DATA1 = 10'h012;
@@ -128,6 +130,8 @@ module jl_csr (
   localparam [7:0] CSR_WRITE_SHARE_MIN = 8'd2;
   localparam [JL_POOL_W-1:0] CSR_PROBE_POOL_MIN = 11'd48;
   localparam [JL_POOL_W-1:0] CSR_PROBE_POOL_MAX = 11'd512;
+  localparam [7:0] CSR_LKP_LIMIT_MIN = 8'd8;
+  localparam [7:0] CSR_LKP_LIMIT_MAX = 8'd128;
 
   // CTRL bits
   localparam CTRL_LOOKUP_EN = 0;
@@ -201,6 +205,8 @@ module jl_csr (
   reg [7:0] csr_write_share_q;
   reg [5:0] csr_kick_limit_q;
   reg [JL_POOL_W-1:0] csr_probe_pool_q;
+  reg [7:0] csr_lkp_limit_q;
+  reg [7:0] csr_lkp_limit_clamped_q;
   reg [31:FCNT_LOW] csr_fcnt_base_q;
   reg [31:LCNT_LOW] csr_lcnt_base_q;
   reg [SEED_ROW_W-1:0] csr_seed_row_q;
@@ -267,7 +273,7 @@ module jl_csr (
       case (addr)
         RA_ID, RA_VERSION, RA_CTRL, RA_STATUS, RA_ERR_STATUS, RA_ERR_IRQ_EN, RA_DEFAULT_NH_V4,
         RA_DEFAULT_NH_V6, RA_WRITE_SHARE, RA_KICK_LIMIT, RA_PROBE_POOL, RA_FCNT_BASE, RA_LCNT_BASE,
-        RA_SEED_ROW, RA_SEED_DATA0, RA_SEED_DATA1, RA_SEED_DATA2, RA_LOG_COUNT, RA_LOG_OVERFLOW,
+        RA_LKP_LIMIT, RA_SEED_ROW, RA_SEED_DATA0, RA_SEED_DATA1, RA_SEED_DATA2, RA_LOG_COUNT, RA_LOG_OVERFLOW,
         RA_LOG_WORD0, RA_LOG_WORD1, RA_STAT_CTRL:
         csr_is_mapped = 1'b1;
         default: csr_is_mapped = (addr >= RA_STAT_FIRST) && (addr <= RA_STAT_LAST);
@@ -367,6 +373,7 @@ module jl_csr (
       csr_probe_pool_q  <= JL_DEF_PROBE_POOL;
       csr_fcnt_base_q   <= {(32 - FCNT_LOW) {1'b0}};
       csr_lcnt_base_q   <= CSR_LCNT_BASE_RESET[31:LCNT_LOW];
+      csr_lkp_limit_q   <= JL_DEF_LKP_LIMIT;
       csr_seed_row_q    <= {SEED_ROW_W{1'b0}};
       csr_seed_stage0_q <= 32'd0;
       csr_seed_stage1_q <= 32'd0;
@@ -414,6 +421,13 @@ module jl_csr (
           end
           RA_LCNT_BASE: begin
             csr_lcnt_base_q <= csr_wr_merged[31:LCNT_LOW];
+          end
+          RA_LKP_LIMIT: begin
+            // the reorder buffer has 128 slots, so larger writes store 128
+            if (csr_wr_strb[0]) begin
+              csr_lkp_limit_q <= (csr_wr_data[7:0] > CSR_LKP_LIMIT_MAX) ?
+                  CSR_LKP_LIMIT_MAX : csr_wr_data[7:0];
+            end
           end
           RA_SEED_ROW: begin
             if (csr_wr_strb[0]) begin
@@ -464,6 +478,16 @@ module jl_csr (
     end
   end
 
+  // Lookup limit with its floor applied, registered so that jl_req compares
+  // two flops on its way to s_lkp_tready. A write takes effect a cycle later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_lkp_limit_clamped_q <= JL_DEF_LKP_LIMIT;
+    end else begin
+      csr_lkp_limit_clamped_q <= (csr_lkp_limit_q < CSR_LKP_LIMIT_MIN) ? CSR_LKP_LIMIT_MIN : csr_lkp_limit_q;
+    end
+  end
+
   // selected row for the window, registered off the read path
   always @(*) begin
     csr_seed_sel_d = {JL_HASH_W{1'b0}};
@@ -506,6 +530,7 @@ module jl_csr (
       RA_PROBE_POOL: csr_rd_value = {21'd0, csr_probe_pool_q};
       RA_FCNT_BASE: csr_rd_value = {csr_fcnt_base_q, {FCNT_LOW{1'b0}}};
       RA_LCNT_BASE: csr_rd_value = {csr_lcnt_base_q, {LCNT_LOW{1'b0}}};
+      RA_LKP_LIMIT: csr_rd_value = {24'd0, csr_lkp_limit_q};
       RA_SEED_ROW: csr_rd_value = {25'd0, csr_seed_row_q};
       RA_SEED_DATA0: csr_rd_value = csr_seed_sel_q[31:0];
       RA_SEED_DATA1: csr_rd_value = csr_seed_sel_q[63:32];
@@ -566,6 +591,7 @@ module jl_csr (
   assign csr_write_share   = (csr_write_share_q < CSR_WRITE_SHARE_MIN) ? CSR_WRITE_SHARE_MIN : csr_write_share_q;
   assign csr_kick_limit    = (csr_kick_limit_q > JL_KICK_LIMIT_MAX) ? JL_KICK_LIMIT_MAX : csr_kick_limit_q;
   assign csr_probe_pool    = (csr_probe_pool_q < CSR_PROBE_POOL_MIN) ? CSR_PROBE_POOL_MIN : csr_probe_pool_q;
+  assign csr_lkp_limit = csr_lkp_limit_clamped_q;
   assign csr_fcnt_base = {csr_fcnt_base_q, {FCNT_LOW{1'b0}}};
   assign csr_lcnt_base = {csr_lcnt_base_q, {LCNT_LOW{1'b0}}};
   assign csr_seed = csr_seed_q;

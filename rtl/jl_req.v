@@ -1,11 +1,12 @@
-// Lookup intake. A request is accepted when a reorder slot, enough
-// probe-work credits and enough jl_bf query and entry credits are free, and
-// the cycle is not held for the index engine. In the cycle after acceptance
-// (s1) we allocate the slot in jl_rob and read the index, and over s2 to s4
-// one prefix-XOR network over the seed rows gives the filter hash of every
-// candidate length, so the descriptor reaches jl_bf together with the index
-// result. Beside it we tell jl_bf at which lengths the lookup repeats the
-// one accepted before it, with no engine write request in between.
+// Lookup intake. A request is accepted when fewer than LKP_LIMIT lookups
+// are in flight, enough probe-work credits and enough jl_bf query and entry
+// credits are free, and the cycle is not held for the index engine. In the
+// cycle after acceptance (s1) we allocate the slot in jl_rob and read the
+// index, and over s2 to s4 one prefix-XOR network over the seed rows gives
+// the filter hash of every candidate length, so the descriptor reaches jl_bf
+// together with the index result. Beside it we tell jl_bf at which lengths
+// the lookup repeats the one accepted before it, with no engine write
+// request in between.
 module jl_req (
     input wire clk,
     input wire rst_n,
@@ -18,6 +19,7 @@ module jl_req (
     input wire [(72*87)-1:0] csr_seed,
     input wire [        7:0] csr_write_share,
     input wire [       10:0] csr_probe_pool,
+    input wire [        7:0] csr_lkp_limit,
 
     output wire        req_rob_alloc_valid,
     output wire [ 6:0] req_rob_alloc_slot,
@@ -108,7 +110,7 @@ module jl_req (
   reg  [          7:0] req_since_q;
   reg  [JL_SLOT_W-1:0] req_slot_q;
 
-  wire                 req_slot_ok = !req_inflight_q[CNT_W-1];
+  wire                 req_slot_ok = (req_inflight_q < csr_lkp_limit);
   wire                 req_filter_ok = (req_qfree_q >= QCREDIT_MIN) && (req_efree_q >= ECREDIT_MIN);
   wire [          7:0] req_share = (csr_write_share < SHARE_MIN) ? SHARE_MIN : csr_write_share;
   wire                 req_hold_ok = (req_since_q >= req_share);

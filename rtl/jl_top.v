@@ -100,6 +100,7 @@ module jl_top #(
   wire [                        7:0] csr_write_share;
   wire [                        5:0] csr_kick_limit;
   wire [              JL_POOL_W-1:0] csr_probe_pool;
+  wire [                        7:0] csr_lkp_limit;
   wire [              JL_AXI_AW-1:0] csr_fcnt_base;
   wire [              JL_AXI_AW-1:0] csr_lcnt_base;
   wire [              JL_SEED_W-1:0] csr_seed;
@@ -283,6 +284,7 @@ module jl_top #(
       .csr_seed             (csr_seed),
       .csr_write_share      (csr_write_share),
       .csr_probe_pool       (csr_probe_pool),
+      .csr_lkp_limit        (csr_lkp_limit),
       .req_rob_alloc_valid  (req_rob_alloc_valid),
       .req_rob_alloc_slot   (req_rob_alloc_slot),
       .req_rob_alloc_tag    (req_rob_alloc_tag),
@@ -646,6 +648,7 @@ module jl_top #(
       .csr_write_share      (csr_write_share),
       .csr_kick_limit       (csr_kick_limit),
       .csr_probe_pool       (csr_probe_pool),
+      .csr_lkp_limit        (csr_lkp_limit),
       .csr_fcnt_base        (csr_fcnt_base),
       .csr_lcnt_base        (csr_lcnt_base),
       .csr_seed             (csr_seed),

@@ -45,6 +45,7 @@ module tb;
   localparam bit [11:0] R_PROBE_POOL = 12'h028;
   localparam bit [11:0] R_FCNT_BASE = 12'h02C;
   localparam bit [11:0] R_LCNT_BASE = 12'h030;
+  localparam bit [11:0] R_LKP_LIMIT = 12'h034;
   localparam bit [11:0] R_SEED_ROW = 12'h040;
   localparam bit [11:0] R_SEED_DATA0 = 12'h044;
   localparam bit [11:0] R_SEED_DATA1 = 12'h048;

@@ -4,6 +4,35 @@
 int bp_sts_hold = 0;
 int bp_rsp_hold = 0;
 
+// Lookups accepted and not yet answered, counted at the ports. The block's
+// own count falls a little later, so it is never below this one, and no
+// lookup may be accepted while this count is at LKP_LIMIT. The peak and the
+// cycles refused at the limit are sampled here, on the edge, for the tasks.
+int bp_open = 0;
+int bp_limit = 24;
+bit bp_limit_check = 0;
+int bp_peak = 0;
+int bp_refused_at_limit = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) bp_open <= 0;
+  else bp_open <= bp_open + int'(s_lkp_tvalid && s_lkp_tready) - int'(m_rsp_tvalid && m_rsp_tready);
+  if (rst_n && bp_limit_check && s_lkp_tvalid && s_lkp_tready && bp_open >= bp_limit)
+    tb_fail($sformatf("lookup accepted with %0d in flight and LKP_LIMIT acting as %0d", bp_open, bp_limit));
+  if (bp_open > bp_peak) bp_peak = bp_open;
+  if (rst_n && s_lkp_tvalid && !s_lkp_tready && bp_open >= bp_limit) bp_refused_at_limit++;
+end
+
+// A raised limit is checked from the write on, a lowered one once the write
+// has reached the intake.
+task automatic bp_set_limit(input int value);
+  int acting = value < 8 ? 8 : (value > 128 ? 128 : value);
+  if (acting > bp_limit) bp_limit = acting;
+  csr_write(R_LKP_LIMIT, value);
+  repeat (4) @(posedge clk);
+  bp_limit = acting;
+endtask
+
 task automatic bp_hold_status(input int cycles);
   int saved = sts_stall_percent;
   bp_sts_hold = cycles;
@@ -82,14 +111,17 @@ task automatic bp_status_stall(input int hold);
 endtask
 
 // Response port held for a long stretch with commands and lookups offered.
-// Intake stops at the reorder slots, and every lookup and command completes
-// once the port opens.
-task automatic bp_response_stall(input int hold);
-  longint peak = 0;
+// Intake stops at LKP_LIMIT lookups in flight, every held cycle counts at
+// 0x12C, and every lookup and command completes once the port opens.
+task automatic bp_response_stall(input int hold, input int limit);
+  int peak, at_limit;
   int statuses_before = sb.status_seen;
+  bit [31:0] no_slot;
   rsp_stall_percent = 30;
+  bp_set_limit(limit);
   start_lookups(0, 50);
   repeat (100) @(posedge clk);
+  stat_clear();
   fork
     bp_hold_response(hold);
   join_none
@@ -97,17 +129,52 @@ task automatic bp_response_stall(input int hold);
   fork
     bp_commands(30, 6);
   join_none
-  while (bp_rsp_hold > 0) begin
-    @(posedge clk);
-    if (sb.inflight.size() > peak) peak = sb.inflight.size();
-  end
-  $display("backpressure: response port held %0d cycles, peak %0d lookups in flight, %0d statuses meanwhile", hold,
-           peak, sb.status_seen - statuses_before);
-  if (peak > 130) tb_fail($sformatf("%0d lookups accepted without a response, beyond the 128 reorder slots", peak));
+  bp_peak = 0;
+  at_limit = bp_refused_at_limit;
+  while (bp_rsp_hold > 0) @(posedge clk);
+  peak = bp_peak;
+  at_limit = bp_refused_at_limit - at_limit;
+  stat_read('h2C, no_slot);
+  $display("backpressure: response port held %0d cycles with LKP_LIMIT %0d, peak %0d lookups in flight, %0d cycles refused at the limit, 0x12C %0d, %0d statuses meanwhile",
+           hold, limit, peak, at_limit, no_slot, sb.status_seen - statuses_before);
+  if (peak != bp_limit)
+    tb_fail($sformatf("peak of %0d lookups in flight with the response port held and LKP_LIMIT acting as %0d", peak,
+                      bp_limit));
+  if (no_slot < at_limit || at_limit < hold / 2)
+    tb_fail($sformatf("0x12C counted %0d cycles, %0d were refused at the limit in a hold of %0d", no_slot, at_limit,
+                      hold));
   wait fork;
   wait_cmds();
   stop_lookups();
   drain();
+endtask
+
+// Every slot filled behind the held response port, then LKP_LIMIT lowered to
+// 8. Intake must stay closed until fewer than 8 lookups are in flight, and
+// then take lookups again.
+task automatic bp_limit_lowered();
+  longint accepted;
+  rsp_stall_percent = 0;
+  bp_set_limit(128);
+  start_lookups(0, 50);
+  bp_rsp_hold = 1;
+  fork
+    bp_hold_response(3000);
+  join_none
+  while (bp_open < 128 && bp_rsp_hold > 0) @(posedge clk);
+  if (bp_open != 128) tb_fail($sformatf("%0d lookups in flight behind the held response port, expected 128", bp_open));
+  bp_set_limit(8);
+  accepted = lookups_accepted;
+  wait fork;
+  repeat (2000) @(posedge clk);
+  $display("backpressure: LKP_LIMIT lowered from 128 to 8 with every slot in flight, %0d lookups accepted after the port opened",
+           lookups_accepted - accepted);
+  if (lookups_accepted - accepted < 100)
+    tb_fail($sformatf("only %0d lookups accepted in 2,000 cycles after LKP_LIMIT was lowered", lookups_accepted - accepted));
+  stop_lookups();
+  drain();
+  bp_set_limit(24);
+  rsp_stall_percent = 30;
 endtask
 
 // both ports held at random, each for hundreds to thousands of cycles
@@ -146,10 +213,14 @@ task automatic t_backpressure();
   command_age_limit = 3 * hold + 400_000;
   lookup_age_limit = 3 * hold + 50_000;
 
+  bp_limit_check = 1;
   bp_status_stall(hold);
-  bp_response_stall(hold);
+  bp_response_stall(hold, 24);
   bp_status_stall(hold / 4);
-  bp_response_stall(hold / 4);
+  bp_response_stall(hold / 4, 255);
+  bp_response_stall(hold / 4, 3);
+  bp_limit_lowered();
+  bp_set_limit(24);
   bp_both(2 * hold);
   check_invariants("backpressure");
 endtask

@@ -114,6 +114,8 @@ task automatic t_eq4_bound();
   sts_stall_percent = 0;
   build_table(routes);
 
+  // the bound holds for every slot in flight, the most that LKP_LIMIT allows
+  csr_write(R_LKP_LIMIT, 128);
   latency_max = 0;
   eq4_family(1);
   eq4_family(0);

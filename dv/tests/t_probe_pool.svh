@@ -11,6 +11,8 @@ task automatic t_probe_pool();
   fill_routes(250);
   rsp_stall_percent = 0;
 
+  // every slot may hold a lookup, so the most work queues ahead of each one
+  csr_write(R_LKP_LIMIT, 128);
   foreach (pools[i]) begin
     longint first = lookups_accepted;
     int from = sb.latency_hist.size(), worst = 0;
@@ -36,6 +38,7 @@ task automatic t_probe_pool();
   end
   csr_write(R_CTRL, CTRL_UPDATE_EN);
   csr_write(R_PROBE_POOL, 512);
+  csr_write(R_LKP_LIMIT, 24);
   csr_write(R_CTRL, CTRL_LOOKUP_EN | CTRL_UPDATE_EN);
   rsp_stall_percent = 30;
 endtask

@@ -11,10 +11,11 @@ task automatic t_regs();
   reg_desc_t regs[$];
   bit [31:0] value, expected;
   bit [1:0] resp;
-  bit [11:0] unmapped[$] = '{12'h034, 12'h038, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h07C, 12'h084,
+  bit [11:0] unmapped[$] = '{12'h038, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h07C, 12'h084,
                              12'h0FC, 12'h194, 12'h200, 12'h7F0, 12'hFFC};
   jl_tb_fmt_pkg::seed_rows_t seeds = jl_tb_fmt_pkg::seed_default_rows();
   int status, id;
+  int lkp_limits[$] = '{0, 1, 7, 8, 9, 24, 127, 128, 129, 255};
 
   regs.push_back('{R_ID, "ID", 32'h4A4C504D, 0});
   regs.push_back('{R_VERSION, "VERSION", 32'h00010000, 0});
@@ -29,6 +30,7 @@ task automatic t_regs();
   regs.push_back('{R_PROBE_POOL, "PROBE_POOL", 512, 32'h7FF});
   regs.push_back('{R_FCNT_BASE, "FCNT_BASE", 0, 32'hFFFF_FFE0});
   regs.push_back('{R_LCNT_BASE, "LCNT_BASE", 32'h0040_0000, 32'hFFFF_FF00});
+  regs.push_back('{R_LKP_LIMIT, "LKP_LIMIT", 24, 32'hFF});
   regs.push_back('{R_SEED_ROW, "SEED_ROW", 0, 32'h7F});
   regs.push_back('{R_LOG_COUNT, "LOG_COUNT", 0, 0});
   regs.push_back('{R_LOG_OVERFLOW, "LOG_OVERFLOW", 0, 0});
@@ -47,12 +49,26 @@ task automatic t_regs();
       csr_write_resp(regs[i].addr, patterns[p], 4'hF, resp);
       if (resp != 0) tb_fail($sformatf("write of %s: response %0d", regs[i].name, resp));
       expected = regs[i].writable ? (patterns[p] & regs[i].writable) : regs[i].reset;
-      // a pool above the largest the 1,024-cycle bound allows is stored as that
+      // a pool above the largest the 1,024-cycle bound allows is stored as that,
+      // and so is a lookup limit above the 128 reorder slots
       if (regs[i].addr == R_PROBE_POOL && expected > 512) expected = 512;
+      if (regs[i].addr == R_LKP_LIMIT && expected > 128) expected = 128;
       csr_expect(regs[i].addr, expected, $sformatf("%s after writing %08h", regs[i].name, patterns[p]));
     end
     csr_write(regs[i].addr, regs[i].reset);
   end
+
+  // LKP_LIMIT around its limits; values below 8 read back as written, and
+  // t_backpressure checks that they act as 8
+  foreach (lkp_limits[i]) begin
+    csr_write(R_LKP_LIMIT, lkp_limits[i]);
+    expected = lkp_limits[i] > 128 ? 128 : lkp_limits[i];
+    csr_expect(R_LKP_LIMIT, expected, $sformatf("LKP_LIMIT after writing %0d", lkp_limits[i]));
+  end
+  csr_write(R_LKP_LIMIT, 40);
+  csr_write_resp(R_LKP_LIMIT, 32'h0000_4000, 4'b0010, resp);
+  csr_expect(R_LKP_LIMIT, 40, "LKP_LIMIT after a write of byte 1 only");
+  csr_write(R_LKP_LIMIT, 24);
 
   // CTRL without the INIT bit, which would start an initialisation
   csr_write(R_CTRL, 32'hFFFF_FFFB);

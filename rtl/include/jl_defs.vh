@@ -204,4 +204,5 @@ localparam [5:0] JL_DEF_KICK_LIMIT = 6'd3;
 localparam JL_KICK_LIMIT_MAX = 3;
 localparam JL_POOL_W = 11;
 localparam [10:0] JL_DEF_PROBE_POOL = 11'd512;
+localparam [7:0] JL_DEF_LKP_LIMIT = 8'd24;
 localparam JL_HOLD_WAIT = 16;

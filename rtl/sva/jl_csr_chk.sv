@@ -24,6 +24,7 @@ module jl_csr_chk (
     input wire [ 7:0] csr_write_share,
     input wire [ 5:0] csr_kick_limit,
     input wire [10:0] csr_probe_pool,
+    input wire [ 7:0] csr_lkp_limit,
     input wire [31:0] csr_fcnt_base,
     input wire [31:0] csr_lcnt_base,
     input wire        upd_csr_init_busy,
@@ -119,6 +120,10 @@ module jl_csr_chk (
 
   a_probe_pool_max :
   assert property (@(posedge clk) disable iff (!rst_n) csr_probe_pool <= 11'd512);
+  a_lkp_limit_min :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_lkp_limit >= 8'd8);
+  a_lkp_limit_max :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_lkp_limit <= 8'd128);
   a_base_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) csr_fcnt_base[4:0] == '0 && csr_lcnt_base[7:0] == '0);
   a_init_pulse :
@@ -157,6 +162,7 @@ bind jl_csr jl_csr_chk u_csr_chk (
     .csr_write_share  (csr_write_share),
     .csr_kick_limit   (csr_kick_limit),
     .csr_probe_pool   (csr_probe_pool),
+    .csr_lkp_limit    (csr_lkp_limit),
     .csr_fcnt_base    (csr_fcnt_base),
     .csr_lcnt_base    (csr_lcnt_base),
     .upd_csr_init_busy(upd_csr_init_busy),

@@ -10,6 +10,7 @@ module jl_req_chk (
     input logic        csr_lkp_enable,
     input logic [ 7:0] csr_write_share,
     input logic [10:0] csr_probe_pool,
+    input logic [ 7:0] csr_lkp_limit,
     input logic        idx_req_hold_req,
     input logic        rob_req_free_valid,
     input logic [ 6:0] bf_req_pcredit_ret,
@@ -47,6 +48,7 @@ module jl_req_chk (
 );
 
   localparam logic [7:0] SLOTS = 8'd128;
+  localparam logic [7:0] LIMIT_MIN = 8'd8;
   localparam int QCREDITS = 512;
   localparam int QCREDIT_MIN = 48;
   localparam int ECREDITS = 64;
@@ -90,6 +92,10 @@ module jl_req_chk (
   assert property (int'(req_qfree_q) <= QCREDITS);
   a_ecredit_limit :
   assert property (int'(req_efree_q) <= ECREDITS);
+  a_limit_range :
+  assert property (csr_lkp_limit >= LIMIT_MIN && csr_lkp_limit <= SLOTS);
+  a_limit_refuses :
+  assert property (req_inflight_q >= csr_lkp_limit |-> !s_lkp_tready);
   a_full_refuses :
   assert property (req_inflight_q == SLOTS || int'(req_qfree_q) < QCREDIT_MIN ||
       int'(req_efree_q) < ECREDIT_MIN |-> !s_lkp_tready);
@@ -264,6 +270,7 @@ bind jl_req jl_req_chk u_chk (
     .csr_lkp_enable     (csr_lkp_enable),
     .csr_write_share    (csr_write_share),
     .csr_probe_pool     (csr_probe_pool),
+    .csr_lkp_limit      (csr_lkp_limit),
     .idx_req_hold_req   (idx_req_hold_req),
     .rob_req_free_valid (rob_req_free_valid),
     .bf_req_pcredit_ret (bf_req_pcredit_ret),

@@ -31,7 +31,7 @@ module tb;
     logic [31:0]     mask;
   } reg_t;
 
-  reg_t regs[19];
+  reg_t regs[20];
   initial begin
     regs[0]  = '{"ID", 12'h000, 32'h4A4C504D, RO, 0};
     regs[1]  = '{"VERSION", 12'h004, 32'h00010000, RO, 0};
@@ -46,12 +46,13 @@ module tb;
     regs[10] = '{"PROBE_POOL", 12'h028, 512, RW, 32'h000007FF};
     regs[11] = '{"FCNT_BASE", 12'h02C, 0, RW, 32'hFFFFFFE0};
     regs[12] = '{"LCNT_BASE", 12'h030, 32'h00400000, RW, 32'hFFFFFF00};
-    regs[13] = '{"SEED_ROW", 12'h040, 0, RW, 32'h0000007F};
-    regs[14] = '{"LOG_COUNT", 12'h060, 0, RO, 0};
-    regs[15] = '{"LOG_OVERFLOW", 12'h064, 0, CLR, 0};
-    regs[16] = '{"LOG_WORD0", 12'h068, 0, RO, 0};
-    regs[17] = '{"LOG_WORD1", 12'h06C, 0, RO, 0};
-    regs[18] = '{"STAT_CTRL", 12'h080, 0, WO, 0};
+    regs[13] = '{"LKP_LIMIT", 12'h034, 24, RW, 32'h000000FF};
+    regs[14] = '{"SEED_ROW", 12'h040, 0, RW, 32'h0000007F};
+    regs[15] = '{"LOG_COUNT", 12'h060, 0, RO, 0};
+    regs[16] = '{"LOG_OVERFLOW", 12'h064, 0, CLR, 0};
+    regs[17] = '{"LOG_WORD0", 12'h068, 0, RO, 0};
+    regs[18] = '{"LOG_WORD1", 12'h06C, 0, RO, 0};
+    regs[19] = '{"STAT_CTRL", 12'h080, 0, WO, 0};
   end
 
   localparam A_ID = 12'h000;
@@ -66,6 +67,7 @@ module tb;
   localparam A_PROBE_POOL = 12'h028;
   localparam A_FCNT_BASE = 12'h02C;
   localparam A_LCNT_BASE = 12'h030;
+  localparam A_LKP_LIMIT = 12'h034;
   localparam A_SEED_ROW = 12'h040;
   localparam A_SEED_DATA0 = 12'h044;
   localparam A_SEED_DATA1 = 12'h048;
@@ -96,6 +98,7 @@ module tb;
   logic [ 7:0] csr_write_share;
   logic [ 5:0] csr_kick_limit;
   logic [10:0] csr_probe_pool;
+  logic [ 7:0] csr_lkp_limit;
   logic [31:0] csr_fcnt_base, csr_lcnt_base;
   logic [6263:0] csr_seed;
   logic irq;
@@ -147,6 +150,7 @@ module tb;
       .csr_write_share      (csr_write_share),
       .csr_kick_limit       (csr_kick_limit),
       .csr_probe_pool       (csr_probe_pool),
+      .csr_lkp_limit        (csr_lkp_limit),
       .csr_fcnt_base        (csr_fcnt_base),
       .csr_lcnt_base        (csr_lcnt_base),
       .csr_seed             (csr_seed),
@@ -284,6 +288,7 @@ module tb;
   // the value a register holds after a write of value
   function automatic logic [31:0] stored(input logic [11:0] addr, input logic [31:0] value);
     if (addr == A_PROBE_POOL && value[10:0] > 512) return 32'd512;
+    if (addr == A_LKP_LIMIT && value[7:0] > 128) return 32'd128;
     return value;
   endfunction
 
@@ -507,8 +512,10 @@ module tb;
   logic [1:0] resp;
   logic [63:0] log_model[$];
   logic [63:0] recs[4];
-  logic [11:0] holes[8] = '{12'h034, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h084, 12'h0FC, 12'h194};
-  int fields[29];
+  logic [11:0] holes[8] = '{12'h038, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h084, 12'h0FC, 12'h194};
+  int fields[31];
+  int limit_writes[8] = '{0, 7, 8, 9, 127, 128, 129, 255};
+  int limit_acts[8] = '{8, 8, 8, 9, 127, 128, 128, 128};
 
   initial begin
     awvalid = 0;
@@ -549,7 +556,7 @@ module tb;
     check_seed_vector("reset");
     check(
         csr_default_nh_v4 == 0 && csr_write_share == 16 && csr_kick_limit == 3 && csr_probe_pool == 512 &&
-          csr_fcnt_base == 0 && csr_lcnt_base == 32'h00400000 && !csr_lkp_enable && !csr_upd_enable &&
+          csr_lkp_limit == 24 && csr_fcnt_base == 0 && csr_lcnt_base == 32'h00400000 && !csr_lkp_enable && !csr_upd_enable &&
           !irq,
         "configuration outputs after reset");
 
@@ -607,6 +614,8 @@ module tb;
           3,
           48,
           512,
+          8,
+          128,
           A_SEED_DATA0,
           A_SEED_DATA1,
           A_SEED_DATA2,
@@ -650,6 +659,16 @@ module tb;
     rd_expect(A_PROBE_POOL, 511);
     wr(A_PROBE_POOL, 32'h0000_0C00, OKAY, 4'b0010);
     rd_expect(A_PROBE_POOL, 512);
+    // the limit reaches its output a cycle after the register
+    foreach (limit_writes[n]) begin
+      wr(A_LKP_LIMIT, limit_writes[n]);
+      rd_expect(A_LKP_LIMIT, stored(A_LKP_LIMIT, limit_writes[n]));
+      check(csr_lkp_limit == limit_acts[n], $sformatf(
+            "lookup limit %0d acts as %0d", limit_writes[n], csr_lkp_limit));
+    end
+    wr(A_LKP_LIMIT, 40);
+    wr(A_LKP_LIMIT, 32'h0000_0100, OKAY, 4'b0010);
+    rd_expect(A_LKP_LIMIT, 40);
     wr(A_FCNT_BASE, 32'h1234567F);
     check(csr_fcnt_base == 32'h12345660, "counter base alignment");
     wr(A_LCNT_BASE, 32'hFEDCBA98);
@@ -669,7 +688,7 @@ module tb;
       int i;
       logic [31:0] old_value, data;
       logic [3:0] strb;
-      i = 5 + $urandom_range(8);
+      i = 5 + $urandom_range(9);
       data = $urandom;
       strb = $urandom;
       old_value = $urandom & regs[i].mask;
@@ -680,7 +699,7 @@ module tb;
       rd_expect(regs[i].addr, stored(regs[i].addr, merge(old_value, data, strb) & regs[i].mask));
     end
 
-    for (int i = 5; i <= 12; i++) wr(regs[i].addr, regs[i].reset);
+    for (int i = 5; i <= 13; i++) wr(regs[i].addr, regs[i].reset);
 
     // CTRL fields and the enables they drive
     wr(A_CTRL, 32'h0000000B, OKAY, 4'h0);
