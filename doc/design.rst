@@ -22,9 +22,10 @@ Units
    * - unit
      - job
    * - ``jl_req``
-     - intake, reorder-slot allocation against 128 credits, probe-work
-       credits, index address, filter hashes for every candidate length,
-       the same-lookup compare, held intake cycles for the engine
+     - intake, reorder-slot allocation up to ``LKP_LIMIT`` lookups in
+       flight, probe-work credits, index address, filter hashes for every
+       candidate length, the same-lookup compare, held intake cycles for the
+       engine
    * - ``jl_idx``
      - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
        correction, and the engine's walk port
@@ -53,11 +54,13 @@ are in ``rtl/include/jl_upd_states.vh``.
 Lookup path
 -----------
 
-A request is accepted when ``jl_req`` has a free reorder slot, lookups are
-enabled, the filter stage has query and entry credits and the probe-work pool
-holds the family's candidate count (16 or 48). The slot is the request's
-sequence number modulo 128, and the tag and family are written into
-``jl_rob`` at acceptance, so neither travels down the pipe.
+A request is accepted when lookups are enabled, fewer than ``LKP_LIMIT``
+lookups are in flight (accepted and not yet answered, at most the 128
+reorder slots), the filter stage has query and entry credits, the
+probe-work pool holds the family's candidate count (16 or 48) and the cycle
+is not held for the engine. The slot is the request's sequence number
+modulo 128, and the tag and family are written into ``jl_rob`` at
+acceptance, so neither travels down the pipe.
 
 The front end is fixed-latency and never stalls. The cycle after acceptance
 ``jl_req`` issues the index read, and ``JL_IDX_RD_LAT`` (3) cycles later
@@ -121,6 +124,39 @@ stores 512), bounds the probing queued ahead of any lookup, which keeps a
 lookup positive at every length under 1,024 cycles. A larger pool would let
 more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
 would no longer hold.
+
+Lookups in flight
+~~~~~~~~~~~~~~~~~
+
+``jl_req`` counts the lookups in flight in ``req_inflight_q``. The count
+goes up at acceptance and down when ``jl_rob`` returns a slot, and intake is
+open only while it is below ``LKP_LIMIT`` (reset value 24). ``jl_csr`` clamps
+the register to 8 to 128 and registers the clamped value, which keeps the
+compare on the way to ``s_lkp_tready`` between two flops. A write reaches
+intake two cycles after it is performed. Because the compare is "less
+than", a limit written below the count holds intake until enough responses
+have left.
+
+We limit the lookups in flight for the latency at full load. With a lookup
+offered every cycle and the response channel always ready, the block takes
+one lookup a cycle and releases one a cycle in order. Every cycle in which
+the reorder head is not ready adds a lookup to the backlog, and only a cycle
+in which intake is refused takes one away. The credit pools of the filter
+stage almost never refuse intake. With the 128 slots as the only bound the
+backlog keeps growing, and the median latency becomes the running maximum
+of the lookups' own latencies. ``t_perf_lookup`` 102 measured a median of 27
+cycles that way, with the 99th and 99.9th percentiles also at 27, against
+the target of 24. With at most N lookups in flight and one leaving a cycle,
+a lookup spends about N cycles in the block, and a slow lookup at the head
+now refuses intake instead of lengthening the queue. The limit thus trades
+rate for latency. At 24, ``t_perf_lookup`` 102 runs at 0.9998 lookups a
+cycle with a median of 23 cycles, and line 111 (the public-shaped table) at
+0.9979 with a median of 23. At 22 line 111 dropped to 0.989 lookups a
+cycle, below the target of 0.99, and at 26 the medians were 25.
+
+The tests of the 1,024-cycle bound (``t_eq4_bound`` and ``t_probe_pool``)
+set ``LKP_LIMIT`` to 128, because the most work queues ahead of a lookup
+when every slot is in use.
 
 Probe loop
 ----------
@@ -814,6 +850,11 @@ of the path through the unit.
      - 767
      - 393
    * - ``jl_req``
+     - ``csr_lkp_limit``
+     - ``s_lkp_tready``
+     - 767
+     - 358
+   * - ``jl_req``
      - ``idx_req_hold_req``, ``bf_req_replay_valid``
      - ``s_lkp_tready``
      - 867
@@ -843,6 +884,10 @@ of the path through the unit.
      - ``m_axi_bready``
      - 867
      - 110
+
+The ``csr_lkp_limit`` row comes from a synthesis of ``jl_req`` alone with
+the constraint file, in which the ``csr_write_share`` path took 414 ps. The
+limit reaches the compare straight from a register of ``jl_csr``.
 
 The lookup enable crosses two units in one cycle. The engine's init flags
 leave ``jl_upd`` within 400 ps, pass ``jl_csr`` in 200 ps and ``jl_req`` in

@@ -417,6 +417,14 @@ either order.
      - RW
      - 0x00400000
      - byte address of the length counts, bits 7:0 read 0
+   * - 0x034
+     - LKP_LIMIT
+     - RW
+     - 24
+     - bits 7:0; the most lookups in flight (accepted and not yet
+       answered). A write of a value above 128 stores 128, and values below
+       8 act as 8. It may be changed at any time. A value below the number
+       in flight only holds intake until enough responses have left
    * - 0x040
      - SEED_ROW
      - RW
@@ -509,7 +517,8 @@ Statistics counters
    * - 0x128
      - cycles in which intake was held for the engine
    * - 0x12C
-     - cycles with a request waiting and no free reorder slot
+     - cycles with a request waiting and no free reorder slot or LKP_LIMIT
+       reached
    * - 0x130
      - cycles with a request waiting and too few probe-work credits
    * - 0x134
@@ -850,11 +859,13 @@ Performance
 -----------
 
 With lookups enabled, intake accepts one request per cycle in the steady
-state. It stalls only when all 128 reorder slots are in use, when the
+state. It stalls only when LKP_LIMIT lookups are in flight, when the
 probe-work credits run short, when the filter stage is short of credits,
 or for a cycle that the engine holds, at most one in every WRITE_SHARE
-cycles. A lookup that reaches the hash table completes within 1,024 cycles
-of its acceptance when the response channel is ready.
+cycles. A write to LKP_LIMIT applies to intake from the cycle after the
+one in which ``bvalid`` of its response rises. A lookup that reaches the
+hash table completes within 1,024 cycles of its acceptance when the
+response channel is ready.
 
 The filter stage has 512 query credits, one per queued filter query, and 64
 entry credits, one per group of sixteen queried lengths of a lookup in

@@ -136,7 +136,8 @@ lists is an error and fails the run.
    * - t_random_init
      - churn started from random register and RAM contents
    * - t_regs
-     - reset values, access types, statistics after known traffic, interrupt
+     - reset values, access types, LKP_LIMIT written from 0 to 255 (values
+       above 128 read 128), statistics after known traffic, interrupt
    * - t_invariants
      - every installed long route has its count, filter bits and mask bit,
        and every filter bit with a nonzero counter is set
@@ -190,8 +191,8 @@ lists is an error and fails the run.
        plus 0x18C must equal the errors counted. Where the engine may read a
        bucket or an entry more than once, only the lower bound is checked
    * - t_eq4_bound
-     - lookups positive at every length, alone and filling every slot, within
-       1,024 cycles
+     - lookups positive at every length, alone and filling every slot
+       (LKP_LIMIT 128), within 1,024 cycles
    * - t_same_route
      - short sequences of inserts, deletes and modifies of one route with no
        gap between them (insert then delete, delete then insert, a second
@@ -212,10 +213,14 @@ lists is an error and fails the run.
    * - t_backpressure
      - the status port held for 20,000 cycles while commands queue up, with
        lookups at 0.9 per cycle or more and within 1,024 cycles; the
-       response port held as long, with at most 128 lookups waiting; then
-       both ports held at random for 200 to 4,000 cycles at a time. Every
-       answer and status is checked once the ports open, and the invariants
-       of t_invariants at the end
+       response port held as long with LKP_LIMIT 24, and for a quarter of
+       that with 255 and with 3, where exactly 24, 128 and 8 lookups must
+       wait and 0x12C must count every cycle refused at the limit; every slot filled
+       and LKP_LIMIT lowered to 8, after which no lookup may be accepted
+       until fewer than 8 are in flight; then both ports held at random for
+       200 to 4,000 cycles at a time. No lookup is ever accepted with
+       LKP_LIMIT in flight. Every answer and status is checked once the
+       ports open, and the invariants of t_invariants at the end
    * - t_reg_race
      - default next hops rewritten under lookups, STAT_CTRL cleared under
        lookups and commands (each counter between the events after the
@@ -267,9 +272,10 @@ lists is an error and fails the run.
        route once that route is cleared and inserted again
    * - t_probe_pool
      - lookups at 90% hits under nested routes with PROBE_POOL 0, 1, 47, 48,
-       49, 100, 512 and 2,047, each written with lookups stopped: the value
-       reads back (2,047 as 512), nothing hangs, and every lookup completes
-       within 1,024 cycles with the response port open
+       49, 100, 512 and 2,047 and LKP_LIMIT 128, each pool written with
+       lookups stopped: the value reads back (2,047 as 512), nothing hangs,
+       and every lookup completes within 1,024 cycles with the response port
+       open
    * - t_full_churn
      - 1,010 long routes offered to a hash table of 1,024 entries, then
        inserts, deletes and modifies under lookups of installed routes, so
