@@ -115,7 +115,8 @@ Probe-work credits
 ~~~~~~~~~~~~~~~~~~
 
 A lookup reserves 16 (IPv4) or 48 (IPv6) credits at acceptance. ``jl_bf``
-returns ``reserved - popcount(mask)`` when it reads the lookup's mask and
+returns ``reserved - popcount(mask)`` two cycles after the lookup arrives
+(later when the carry of "Reassembly" holds credits back) and
 ``popcount(mask) - popcount(positives)`` when it releases the lookup (all
 that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
 and the lookup's remaining positive lengths when it ends. The pool,

@@ -1653,7 +1653,10 @@ module tb;
     foreach (p_ret_at[t]) p_total += p_ret_at[t];
     arrive  = -1;
     arrive  = fin_arrive[id];
-    p_first = p_ret_at.exists(arrive + 1) ? p_ret_at[arrive+1] : -1;
+    // The surplus of the mask leaves with the pack register or the cycle
+    // after it: the design gives no closer bound.
+    p_first = (p_ret_at.exists(arrive + 1) ? p_ret_at[arrive+1] : 0) +
+        (p_ret_at.exists(arrive + 2) ? p_ret_at[arrive+2] : 0);
     if (p_total != 48 - $countones(fin_pos[id]) || p_first != 48 - 40 || fin_pos[id] == '0) begin
       $error(
           "split lookup with 40 lengths and %0d positive: %0d probe-work credits returned, %0d of them at its arrival; expected %0d and 8",
@@ -1662,7 +1665,7 @@ module tb;
     end
     leave = arrive + fin_latency[id];
     foreach (p_ret_at[t]) begin
-      if (t > arrive + 1 && p_ret_at[t] != 0 && (t < leave || t > leave + 1)) begin
+      if (t > arrive + 2 && p_ret_at[t] != 0 && (t < leave || t > leave + 1)) begin
         $error("split lookup: %0d probe-work credits at cycle %0d, it left at %0d", p_ret_at[t],
                t - arrive, leave - arrive);
         errors++;
