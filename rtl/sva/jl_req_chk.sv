@@ -194,9 +194,9 @@ module jl_req_chk (
   cover property (s_lkp_tvalid && req_inflight_q == SLOTS);
 
 
-  // Same-lookup bits: set only where the prefix and family repeat the
-  // previous acceptance, and only when no engine write request was up from
-  // that acceptance to this one.
+  // Same-lookup bits: set exactly where the prefix and family repeat the
+  // previous acceptance and no engine write request was up from that
+  // acceptance to this one.
   typedef struct {
     logic        family;
     logic [63:0] prefix;
@@ -231,11 +231,10 @@ module jl_req_chk (
       if (req_bf_valid && same_q.size() != 0) begin
         automatic same_rec_t r = same_q.pop_front();
         for (int i = 0; i < 48; i++) begin
-          if (req_bf_same[i]) begin
-            automatic logic [63:0] top = ~(64'hFFFF_FFFF_FFFF_FFFF >> (17 + i));
-            if (!r.quiet || ((r.prefix ^ last_prefix) & top) != 0 || r.family != last_family)
-              ok = 1'b0;
-          end
+          automatic logic [63:0] top = ~(64'hFFFF_FFFF_FFFF_FFFF >> (17 + i));
+          automatic logic expect_same = r.quiet && ((r.prefix ^ last_prefix) & top) == 0 &&
+              r.family == last_family;
+          if (req_bf_same[i] != expect_same) ok = 1'b0;
         end
         last_prefix <= r.prefix;
         last_family <= r.family;
@@ -255,7 +254,7 @@ module jl_req_chk (
 
   a_same_rule :
   assert property (same_ok)
-  else $error("same-lookup bit set across a write request or a different prefix");
+  else $error("same-lookup bits differ from the rule: family, prefix and no write request since the last acceptance");
 
   c_same :
   cover property (req_bf_valid && req_bf_same != 48'd0);
