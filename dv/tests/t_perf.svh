@@ -73,6 +73,11 @@ always @(posedge clk)
 
 // backdoor-loaded table of the histogram, lookups enabled
 task automatic perf_setup(input int offered);
+  int limit;
+  if ($value$plusargs("LKP_LIMIT=%d", limit)) begin
+    csr_write(R_LKP_LIMIT, limit);
+    $display("perf: LKP_LIMIT %0d", limit);
+  end
   use_length_histogram();
   init_table(1);
   build_table(offered);
@@ -198,6 +203,15 @@ task automatic t_perf_lookup();
 
   $display("perf: table load %0.4f (%0d routes), %0d lookups in %0d cycles, %0d%% under installed routes",
            u_backdoor.table_load(), model.size(), lookups_accepted, cycles, hit_percent);
+  begin
+    bit [31:0] held, no_slot, no_credit, no_filter;
+    stat_read('h28, held);
+    stat_read('h2C, no_slot);
+    stat_read('h30, no_credit);
+    stat_read('h34, no_filter);
+    $display("perf: intake refused with a request waiting: %0d cycles held, %0d at LKP_LIMIT or no slot, %0d short of probe-work credits, %0d short of filter credits",
+             held, no_slot, no_credit, no_filter);
+  end
   $display("perf: accepted %0d, matched %0d (%0d by /16 or less), filter queries %0d, positive %0d, probes %0d, no probe %0d",
            accepted, matched_short + matched_long, matched_short, queries, positives, probes, no_probe);
   $display("perf: testbench count of the same lookups: queries %0d, probes %0d, matched %0d",

@@ -35,16 +35,20 @@ two-choice cuckoo hash table.
 
 - One lookup per clock at a 600 MHz target, results in request order with
   16-bit tags, per-family default next hop. An unloaded lookup answered by
-  its first probe takes 14 cycles, and each further probe 3 more.
+  its first probe takes 15 cycles, and each further probe 3 more. At most
+  LKP_LIMIT lookups (default 24) are in flight, which keeps the latency at
+  full offered load near a lookup's own latency.
 - Per-/16 index (65,536 entries per family, two RAMs each, SECDED) holding
   the best route of 16 bits or less and a mask of the longer lengths
   present. An entry with an uncorrectable error is rebuilt by the update
   engine from the length counts and the hash table.
-- One 8 Mbit blocked Bloom filter in 32 banks. The hashes of a lookup's
-  present lengths are packed into sixteen slots, one bank read answers
-  every queued query to the same word, and a lookup identical to the one
-  before it borrows its filter answers. Words carry even parity, and a bad
-  word reads as positive and is repaired from its counters.
+- One 8 Mbit blocked Bloom filter in 32 banks. Every queried length of a
+  lookup, up to all 48, is one query in a stream over 32 lanes, so a lookup
+  costs its query count over 32 issue slots. Two ports a bank, one bank read
+  answers every queued query to the same word, up to two lookups leave a
+  cycle in order, and a lookup identical to the one before it borrows its
+  filter answers. Words carry even parity, and a bad word reads as positive
+  and is repaired from its counters.
 - Cuckoo hash table of 8 banks x 16,384 buckets x 4 ways with SECDED. Both
   buckets of a key are read in the same cycle by one of two probe lanes,
   longest length first, and a miss goes straight on to the next length.
@@ -105,42 +109,44 @@ count.
 ## Measured results
 
 Figures at full size come from `make perf` (the list
-`dv/tests/testlist_perf_full.txt`), run on the revision before the last
-two RTL changes (an insert of a short route now overwrites an index entry of
-its own length, and memory errors are counted by kind), which do not touch
-the lookup path; `make perf` has not been rerun since. The load is 98.2%
-(515,075 of 524,288 generated routes placed) with the length histogram of
-`dv/tests/cases/route_lengths.txt`. Lookups are offered every cycle and
-the response channel is always ready.
+`dv/tests/testlist_perf_full.txt`) on the reworked filter stage, RTL
+revision c76ceb2, except the first failed insert, which is from an earlier
+revision with the same update engine and hash table. The load is 98.2%
+(about 515,000 of 524,288 generated routes placed). Two route tables are
+measured: the first with the length histogram of
+`dv/tests/cases/route_lengths.txt`, the second shaped like a public table
+(`dv/tests/cases/route_lengths_public.txt`, routes spread over ranked /16s,
+18.3 queried lengths per lookup on average and 46 for 13% of lookups).
+Lookups are offered every cycle and the response channel is always ready;
+LKP_LIMIT is at its default of 24.
 
-| figure | target | measured | make target (test) |
-|---|---|---|---|
-| lookups per cycle, no updates | 0.99 or more | 0.9962 | perf (t_perf_lookup) |
-| lookups per cycle, command queue never empty | 0.93 or more | 0.9922 (engine busy in every cycle, no held cycle needed, see the known issues) | perf (t_perf_update) |
-| lookups per cycle while a /0 walk runs (65,536 rewrites, 1.23 million cycles), all lookups on one index RAM | 0.93 or more | 0.9474 | perf (t_walk_rate) |
-| hash probes per matching lookup | 1.02 or less | 0.9264 (1.0052 for lookups matched above /16) | perf (t_perf_lookup) |
-| equation (3) prediction, 1 + mean candidate lengths x f | | 1.0008 with f = 0.000459 from equation (6), 1.0053 with the measured f = 0.00322 | perf (t_perf_lookup) |
-| mean candidate lengths above the match, over every matching lookup | | 1.641 | perf (t_perf_lookup) |
-| median latency | 24 cycles or less | 21 cycles | perf (t_perf_lookup) |
-| 99.9th percentile latency | 64 cycles or less | 25 cycles | perf (t_perf_lookup) |
-| unloaded latency, one probe | 14 cycles (design) | 14, and 17 and 20 with two and three probes; 10 without a probe | test (t_latency) |
-| identical lookups, several long lengths under one /16 | 1.0 (design) | 1.000 | test (t_follower) |
-| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 695 (IPv6), 482 (IPv4) | perf (t_eq4_bound) |
-| cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
-| load at the first failed insert | 90% or more | 94.52% of 524,288 entries | perf (t_insert_fail) |
+| figure | target | first table | public-shaped table | make target (test) |
+|---|---|---|---|---|
+| lookups per cycle, no updates | 0.99 or more | 0.9998 | 0.9285 (missed) | perf (t_perf_lookup) |
+| lookups per cycle, command queue never empty | 0.93 or more | 0.9997 | 0.9223 (missed) | perf (t_perf_update) |
+| hash probes per matching lookup | 1.02 or less | 0.9272 | 0.9453 | perf (t_perf_lookup) |
+| equations (3) and (6) over the same lookups, f of equation (6) / measured f | | 0.9226 / 0.9270 | 0.9235 / 0.9450 | perf (t_perf_lookup) |
+| probes per lookup matched above /16, IPv4 / IPv6 (predicted with the measured f) | | 1.0024 / 1.0071 (1.0023 / 1.0068) | 1.0073 / 1.0461 (1.0076 / 1.0452) | perf (t_perf_lookup) |
+| median latency | 24 cycles or less | 23 | 23 | perf (t_perf_lookup) |
+| 99.9th percentile latency | 64 cycles or less | 25 | 34 | perf (t_perf_lookup) |
+| lookups per cycle while a /0 walk runs, all lookups on one index RAM | 0.93 or more | 0.9474 | | perf (t_walk_rate) |
+| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 772 (IPv6), 499 (IPv4) | | perf (t_eq4_bound) |
+| cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | | perf (t_insert_rate) |
+| load at the first failed insert | 90% or more | 94.52% of 524,288 entries (earlier revision) | | perf (t_insert_fail) |
+| unloaded latency | 15 cycles for one probe (design) | 15, 18 and 21 for one to three probes; 10 with queried lengths and no probe, 7 without | | test (t_latency) |
+| filter stage alone at the full word count: public-shaped stream, 32-length run, 48-length run | 0.99, 0.5, 0.33 | 0.9941, 0.6833, 0.4577 | | test (unit/bf) |
 
-The two prediction rows come from the form of the printout at that run.
-`t_perf_lookup` now predicts the probe figure over the same lookups as the
-measured one, short matches and unmatched lookups included, and per family
-for lookups matched above /16 (doc/verification.rst).
+At reduced sizes in `make test` the public-shaped table gives 0.9979
+lookups per cycle with a median of 23 (`t_perf_lookup 111`). With
+LKP_LIMIT at 128 the full-size rate on that table is the same (0.9325 on
+another seed), so the limit is not what holds it.
 
-Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 501,076
-cells (92,486 registers), area 3.61 mm2 including the RAM macros, of which
-the filter stage `jl_bf` is 192,540 cells (budget 200,000). The synthesis
-tool's estimate with wires, clock tree and buffers meets the clock with
-43 ps to spare. The strict report on ideal clocks without buffering misses
-in `jl_bf` only, by 241 ps (doc/design.rst lists every unit and the paths
-between units).
+Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 727,604
+cells (132,491 registers), of which the filter stage `jl_bf` is 417,601
+(cap 350,000, missed). The synthesis tool's estimate with wires, clock tree
+and buffers meets the clock with 76 ps to spare. The strict report on
+ideal clocks without buffering misses in `jl_bf` by 360 ps (lane state to
+the bank room counts of the issue stage); every other unit meets it.
 
 Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 `make pnr-report`): each unit on its own at reduced table sizes
@@ -148,106 +154,66 @@ Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 fakeram macros), both corners at 1,667 ps on extracted wires, every port
 at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
-to the RTL. `jl_upd` and `jl_prb` were laid out with these budgets on RTL
-revision 130b93a, which has the update engine split into one module per
-step and the two lookup ports of the probe unit. `jl_rob` was laid out with
-its two filter ports on b9be160. `jl_csr` and `jl_idx` were laid out on
-revision 75ff4ec, and their RTL has not changed since. All five pass. The
-rows of `jl_req` and `jl_bf` are from revision a88d5d3 with the earlier
-budget of 500 ps maximum and 50 ps minimum delay on every port, under which
-`jl_bf` misses setup at WC (see the known issues). Between a88d5d3 and
-75ff4ec only a bound checker in rtl/sva/ changed, which synthesis does not
-read.
+to the RTL. `jl_req` was laid out on c76ceb2, `jl_upd` and `jl_prb` on
+130b93a, `jl_rob` on b9be160, `jl_csr` and `jl_idx` on 75ff4ec; none of
+their RTL has changed since. `jl_bf` has not been laid out since its
+rework.
 
-| unit | port budgets | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| jl_req | 500 ps | 30,939 | 0 | 4,156 | 47% | 214.2 | 30.9 | 455.0 | 29.3 | 0 | 0 | equivalent | pass |
-| jl_idx | groups | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
-| jl_bf | 500 ps | 216,749 | 96 | 62,903 | 42% | -251.5 | 43.0 | 447.4 | 22.1 | 0 | 0 | equivalent | fail (setup at WC) |
-| jl_prb | groups | 156,413 | 96 | 53,800 | 42% | 19.7 | 48.9 | 123.9 | 6.1 | 0 | 0 | equivalent | pass |
-| jl_rob | groups | 31,423 | 0 | 4,286 | 43% | 73.4 | 70.1 | 167.7 | 20.3 | 0 | 0 | equivalent | pass |
-| jl_upd | groups | 63,822 | 0 | 8,061 | 46% | 23.8 | 35.1 | 174.4 | 2.4 | 0 | 0 | equivalent | pass |
-| jl_csr | groups | 49,049 | 0 | 6,929 | 46% | 7.8 | 56.2 | 102.8 | 10.9 | 0 | 0 | equivalent | pass |
+| unit | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| jl_req | 31,822 | 0 | 4,224 | 48% | 79.0 | 35.2 | 171.1 | 2.5 | 0 | 0 | equivalent | pass |
+| jl_idx | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
+| jl_bf | | | | | | | | | | | | not run |
+| jl_prb | 156,413 | 96 | 53,800 | 42% | 19.7 | 48.9 | 123.9 | 6.1 | 0 | 0 | equivalent | pass |
+| jl_rob | 31,423 | 0 | 4,286 | 43% | 73.4 | 70.1 | 167.7 | 20.3 | 0 | 0 | equivalent | pass |
+| jl_upd | 63,822 | 0 | 8,061 | 46% | 23.8 | 35.1 | 174.4 | 2.4 | 0 | 0 | equivalent | pass |
+| jl_csr | 49,049 | 0 | 6,929 | 46% | 7.8 | 56.2 | 102.8 | 10.9 | 0 | 0 | equivalent | pass |
 
-With the budgets the worst setup paths of these layouts are at the ports.
-In `jl_rob`, `jl_idx` and `jl_prb` they are outputs driven from a register
-(through one gate in `jl_idx`), which take 170 to 230 ps of their 250 ps,
-the difference between the register's clock and the port clock included.
-In `jl_csr` it is the lookup enable, whose path through the unit has
-200 ps and takes 171 ps with the hold buffers that the minimum delays
-require. In `jl_upd` it is the select in front of `upd_prb_*` between the
-relocation unit's request and the command's. The decode of the engine
-state and the buffer tree to the 103 muxes take 366 ps from the state
-register's clock, and the path meets its 400 ps with 23.8 ps to spare. On
-the other side of that pair, `jl_prb` takes the write word from the port
-through the check-bit encode to the write data pins of the bank RAMs in
-790 ps and meets by 23.3 ps. The RAM macros get the clock about 250 ps
-before the port clock, which leaves that path about 810 ps of its 1,117 ps.
-Both halves of `upd_prb_*` thus fit, with little to spare.
-
-The gate-level checks of the synthesized block at reduced sizes (455,631
-cells, the index kept at full size because the testbench assumes it) pass
-on revision a88d5d3: `make gate-test` runs t_smoke on the netlist with our
-RAM models and finds no unknown value on an output in 300,084 cycles, and
-`make gate-reset` starts the netlist from unknown values and finds all 16
-control outputs known for 200 cycles after reset.
-
+With the budgets the worst setup paths of these layouts are at the ports
+(doc/design.rst, "Port budgets", gives each one). The gate-level checks
+(`make gate-test`, `make gate-reset`) last passed on revision a88d5d3 and
+have not been run on the reworked filter stage.
 
 ## Known issues
 
-- This is not release 1.0, because the layout of the filter stage misses
-  the clock. `jl_bf` routes with no DRC violation, meets hold at both
-  corners and setup at BC, and its routed netlist is equivalent to the RTL,
-  but setup at WC fails by 251 ps on 11,918 endpoints (`make pnr-unit
-  UNIT=jl_bf`, two attempts with layout settings changed between them).
-  The paths start at the replay flag from `jl_req` and the index answer
-  from `jl_idx` and run through about 1,360 ps of pack logic (length mux,
-  rank counts, rank compares, hash select) into the input buffer and the
-  window, against the 1,167 ps that the budget of 500 ps left. A second group,
-  bank answer tags to the reassembly release registers, misses by 41 ps.
-  The full-size strict synthesis report shows the same structure (-211 ps
-  from `jl_req`). The port budgets now leave these paths 1,267 ps, as both
-  inputs come straight from registers, which is still short, and `jl_bf`
-  has not been laid out with them. The fix is a register stage after the
-  pack logic, at a cycle of latency, and it has not been made.
+- This is not release 1.0. The filter stage was reworked into one query
+  stream over 32 lanes, and it has not been laid out since (`make pnr-unit
+  UNIT=jl_bf` not run), it is over its cell cap (417,601 cells at full size
+  against 350,000, `make synth`), and the strict synthesis report misses in
+  it by 360 ps on the path from the lane state to the bank room counts.
+  The gate-level checks have not been run on it.
+- On the public-shaped route table at full size the lookup rate misses its
+  targets: 0.9285 lookups per cycle without updates (target 0.99) and
+  0.9223 with the command queue never empty (target 0.93), `make perf`
+  lines 207 and 208, listed in `dv/tests/known_issues.txt`. The filter stage
+  alone carries a stream drawn from the same distribution of queried
+  lengths at 0.9941 (`unit/bf`), so the loss is in how the top level's
+  lookups meet in the filter banks or in the other units, and has not been
+  traced. The same table passes at the reduced size of `make test`.
+- The median latency target at full offered load is met by limiting the
+  lookups in flight (LKP_LIMIT, default 24). At one lookup offered every
+  cycle and one response a cycle, a cycle in which the reorder head is late
+  stays as backlog until intake refuses a cycle. With LKP_LIMIT at 128 the
+  median of `t_perf_lookup 102` is 27 cycles and of line 111 28 cycles.
 - The port budgets rest on allowances of 100 ps for the wire and 50 ps for
   the clock skew between two units, which no layout of the whole block has
   checked. The port clock of a unit layout is its median register, so the
-  skew within a unit is charged to its port paths (under 10 ps in the six
-  layouts with the budgets). `jl_req` and `jl_bf` have not been laid out
-  with the budgets.
+  skew within a unit is charged to its port paths.
 - `make coverage` runs ten top-level tests. The newer tests (t_err_count and
   the tests where commands, errors, register writes, resets and
   back-pressure meet) are not among them, because adding them to the
   coverage build makes its C++ too large to compile in the time budget.
-- Formal proofs: the relocation property "every moved entry stays in one of
-  its two buckets at every write" is proved by k-induction (depth 8) with
-  helper invariants, at 16 buckets and a reduced seed. The filter bank
-  proof is unbounded (k-induction, depth 4). The reassembly proof is a
-  12-cycle bound from reset and is not shown to reach every state. The
-  proofs start from the reset seed and do not prove liveness.
+- Formal proofs: the reassembly proof of the reworked filter stage is a
+  bounded check of 10 cycles at four entries and eight answer ports; its
+  rank mapping is proved for any mask. The relocation property "every moved
+  entry stays in one of its two buckets at every write" is proved by
+  k-induction (depth 8) with helper invariants, at 16 buckets and a reduced
+  seed. The proofs start from the reset seed and do not prove liveness.
 - Mutants M001 and M027 are waived with their reasons, not proved.
-- A filter bank queue never holds more than three of its four entries,
-  because the issue side's room count also holds the staged queries and the
-  entry freed a cycle earlier (the checker asserts it). The fourth entry of
-  each bank is unused area. The "queue full" cover points count a room
-  count of 0.
 - The lookup rate with a busy engine (`t_perf_update`) is measured at 98%
   table load, where most inserts end with TABLE_FULL after a relocation
   search, and the engine never needed a held cycle. The held-cycle case is
   measured by `t_walk_rate`.
-- A /16 with more than 16 lengths present takes further filter passes: in
-  the filter unit testbench random masks run at 0.73 lookups per cycle and
-  lookups positive at all 48 lengths at 0.035.
-- On the public-shaped table (`+TABLE=public`), where a lookup meets 18.0
-  lengths above /16 on average at full size and 29.6 for IPv6, the further
-  filter passes miss the targets. At full size `t_perf_lookup` measures
-  0.1185 lookups per cycle, 0.9436 probes per matching lookup and a median
-  and 99.9th percentile latency of 108 and 223 cycles, and `t_perf_update`
-  0.1382 lookups per cycle (0.3844, 0.9925, 43, 91 and 0.4033 at reduced
-  size). The four lines of that table are listed in
-  `dv/tests/known_issues.txt`, and `doc/verification.rst` compares both
-  tables.
 - A lookup identical to the one before it borrows only its filter answers.
   A stream of identical lookups that needs two probes whose bank pairs
   overlap runs at 0.5 lookups per cycle or less. It needs a filter false
