@@ -86,8 +86,13 @@ lists is an error and fails the run.
      - index lookups during walks of every kind, /0 walks at one entry a
        cycle, held cycles, ECC correction and records
    * - unit/bf
-     - exact positive vectors and kinds in order, coalescing of same-word
-       queries, engine writes under load, parity positives, throughput
+     - exact positive vectors and kinds, release order over the two probe
+       ports and the two ports into ``jl_rob``, query, entry and probe-work
+       credits against a model of ``jl_req`` (pools full after every drained
+       run), unloaded latencies, followers, full bank queues and a full
+       ring, one error per bad read, engine writes under load, reset in
+       mid-stream, and the rates of the section "Sizing" in design.rst at
+       the full word count
    * - unit/prb
      - longest-first probing against a model, duplicate copies during moves,
        double-bit errors, engine preemption, credit returns
