@@ -22,9 +22,10 @@ Units
    * - unit
      - job
    * - ``jl_req``
-     - intake, reorder-slot allocation against 128 credits, probe-work
-       credits, index address, filter hashes for every candidate length,
-       the same-lookup compare, held intake cycles for the engine
+     - intake, reorder-slot allocation up to ``LKP_LIMIT`` lookups in
+       flight, probe-work credits, index address, filter hashes for every
+       candidate length, the same-lookup compare, held intake cycles for the
+       engine
    * - ``jl_idx``
      - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
        correction, and the engine's walk port
@@ -53,11 +54,13 @@ are in ``rtl/include/jl_upd_states.vh``.
 Lookup path
 -----------
 
-A request is accepted when ``jl_req`` has a free reorder slot, lookups are
-enabled, the filter stage has query and entry credits and the probe-work pool
-holds the family's candidate count (16 or 48). The slot is the request's
-sequence number modulo 128, and the tag and family are written into
-``jl_rob`` at acceptance, so neither travels down the pipe.
+A request is accepted when lookups are enabled, fewer than ``LKP_LIMIT``
+lookups are in flight (accepted and not yet answered, at most the 128
+reorder slots), the filter stage has query and entry credits, the
+probe-work pool holds the family's candidate count (16 or 48) and the cycle
+is not held for the engine. The slot is the request's sequence number
+modulo 128, and the tag and family are written into ``jl_rob`` at
+acceptance, so neither travels down the pipe.
 
 The front end is fixed-latency and never stalls. The cycle after acceptance
 ``jl_req`` issues the index read, and ``JL_IDX_RD_LAT`` (3) cycles later
@@ -99,12 +102,14 @@ the answer. A probe that found no clean match but read an uncorrectable
 entry ends the lookup with the error kind. The section "Probe loop" below
 gives the stages cycle by cycle.
 
-``jl_rob`` takes up to three results a cycle, fills in the family's
-default next hop, and releases the head slot when it is filled and the
-response channel is ready. A result for the head slot goes to the output
-register in the cycle it arrives, so ``m_rsp_tvalid`` rises the next cycle,
-whether the result came from ``jl_bf`` or from a probe lane. The slot's
-credit returns to ``jl_req`` when the response is accepted.
+``jl_rob`` takes up to four results a cycle, two from the filter stage
+(one for an even and one for an odd slot) and one from each probe lane. It
+fills in the family's default next hop and releases the head slot when it
+is filled and the response channel is ready. A result for the head slot
+goes to the output register in the cycle it arrives, so ``m_rsp_tvalid``
+rises the next cycle, whether the result came from ``jl_bf`` or from a
+probe lane. The slot's credit returns to ``jl_req`` when the response is
+accepted.
 
 Probe-work credits
 ~~~~~~~~~~~~~~~~~~
@@ -119,6 +124,39 @@ stores 512), bounds the probing queued ahead of any lookup, which keeps a
 lookup positive at every length under 1,024 cycles. A larger pool would let
 more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
 would no longer hold.
+
+Lookups in flight
+~~~~~~~~~~~~~~~~~
+
+``jl_req`` counts the lookups in flight in ``req_inflight_q``. The count
+goes up at acceptance and down when ``jl_rob`` returns a slot, and intake is
+open only while it is below ``LKP_LIMIT`` (reset value 24). ``jl_csr`` clamps
+the register to 8 to 128 and registers the clamped value, which keeps the
+compare on the way to ``s_lkp_tready`` between two flops. A write reaches
+intake two cycles after it is performed. Because the compare is "less
+than", a limit written below the count holds intake until enough responses
+have left.
+
+We limit the lookups in flight for the latency at full load. With a lookup
+offered every cycle and the response channel always ready, the block takes
+one lookup a cycle and releases one a cycle in order. Every cycle in which
+the reorder head is not ready adds a lookup to the backlog, and only a cycle
+in which intake is refused takes one away. The credit pools of the filter
+stage almost never refuse intake. With the 128 slots as the only bound the
+backlog keeps growing, and the median latency becomes the running maximum
+of the lookups' own latencies. ``t_perf_lookup`` 102 measured a median of 27
+cycles that way, with the 99th and 99.9th percentiles also at 27, against
+the target of 24. With at most N lookups in flight and one leaving a cycle,
+a lookup spends about N cycles in the block, and a slow lookup at the head
+now refuses intake instead of lengthening the queue. The limit thus trades
+rate for latency. At 24, ``t_perf_lookup`` 102 runs at 0.9998 lookups a
+cycle with a median of 23 cycles, and line 111 (the public-shaped table) at
+0.9979 with a median of 23. At 22 line 111 dropped to 0.989 lookups a
+cycle, below the target of 0.99, and at 26 the medians were 25.
+
+The tests of the 1,024-cycle bound (``t_eq4_bound`` and ``t_probe_pool``)
+set ``LKP_LIMIT`` to 128, because the most work queues ahead of a lookup
+when every slot is in use.
 
 Probe loop
 ----------
@@ -382,6 +420,27 @@ and the output is free. A slot that becomes the head with its result already
 stored leaves the cycle after the previous head, so release runs at one a
 cycle.
 
+The filter stage has one port for even slots and one for odd slots, and
+only the one of the head's parity can carry the head. ``jl_rob`` picks it
+with the low bit of its head register ahead of the compare, so the merge
+has four sources as it would with a single filter port: the stored head,
+the picked filter port and the two lanes. The filter ports come straight
+from registers and leave ``jl_rob`` 1,267 ps, so the pick costs nothing
+that matters, and the lane ports, which arrive 750 ps into the cycle, pass
+the same compare, decode and merge. For example, when the head is slot 6
+and the filter stage releases slots 6 and 7 together, slot 6 goes from
+``bf_rob0_*`` to the output register in that cycle, slot 7 is written into
+its slot from ``bf_rob1_*``, and it leaves in the next cycle.
+
+Synthesis of ``jl_rob`` alone with the port budgets, on ideal clocks without
+buffering, gives a worst slack of -96 ps, at the write of a lane result into
+its slot. With one filter port it gave -98 ps, at the output buffer. The
+layout meets the clock with 73 ps at WC (50 ps with one filter port). The
+sign-off watches the path from the lane ports to the output buffer as
+``head_merge``, which keeps 205 ps at WC against 223 ps with one filter
+port. Its data arrives 3 ps later, and the rest of the difference is the
+setup time of another end register.
+
 Timing of one probe
 ~~~~~~~~~~~~~~~~~~~
 
@@ -503,17 +562,38 @@ jl_bf to jl_prb
    holds a context per slot, so there is always room.
 
 Results into jl_rob
-   ``bf_rob_*``, ``prb_rob0_*`` and ``prb_rob1_*`` each carry ``valid``,
-   ``slot``, ``kind`` (``JL_KIND_MATCH``, ``_DEFAULT``, ``_ERROR``),
-   ``nh`` and ``len`` (7 bits). For DEFAULT and ERROR ``nh`` and ``len`` are
-   don't-care and ``jl_rob`` substitutes the default. The three ports never
-   name the same slot in one cycle and every slot is written exactly once
-   per allocation. ``prb_rob0_*`` and ``prb_rob1_*`` are not registered at
-   the sender: they come from the decision stage of the probe loop through
-   a few gates, so that a hit reaches the output register in its decision
-   cycle. ``rob_prb_head`` is the oldest allocated slot (the next
-   to release), used for age. ``rob_upd_pending`` has bit ``s`` set while
-   slot ``s`` is allocated and its result has not been written.
+   Four ports carry results. Each has ``valid``, ``slot``, ``kind``
+   (``JL_KIND_MATCH``, ``_DEFAULT``, ``_ERROR``), ``nh`` and ``len`` (7 bits).
+
+   .. list-table::
+      :header-rows: 1
+
+      * - ports
+        - slots
+        - driven from
+      * - ``bf_rob0_*``
+        - even
+        - the release register of ``jl_bf``
+      * - ``bf_rob1_*``
+        - odd
+        - the release register of ``jl_bf``
+      * - ``prb_rob0_*``
+        - even (lane 0)
+        - the decision stage of lane 0, through the fast-result select
+      * - ``prb_rob1_*``
+        - odd (lane 1)
+        - the decision stage of lane 1, through the fast-result select
+
+   For DEFAULT and ERROR ``nh`` and ``len`` are don't-care and ``jl_rob``
+   substitutes the default. No two ports name the same slot in one cycle,
+   and every slot is written exactly once per allocation. A filter result
+   must come on the port of its slot's parity, because each slot listens to
+   that filter port only. ``jl_rob`` takes a lane result for any slot. The
+   lane ports are not registered at the sender, so that a hit reaches the
+   output register in its decision cycle. ``rob_prb_head`` is the oldest
+   allocated slot (the next to release), used for age. ``rob_upd_pending``
+   has bit ``s`` set while slot ``s`` is allocated and its result has not
+   been written.
 
 Engine ports
    Each engine port is a request level with stable fields, held until the
@@ -584,8 +664,9 @@ Timing at the boundaries
    hop 0. An uncorrectable entry read by a lookup is presented with short
    valid 0 and an empty mask. The ``*_stat_*`` events of ``jl_req``,
    ``jl_bf`` and ``jl_prb`` are registered and may trail their event by up
-   to three cycles, and ``bf_stat_positives`` counts a lookup's positive
-   lengths when it is released.
+   to three cycles. ``bf_stat_positives`` counts a lookup's positive
+   lengths when it is released, and ``bf_stat_bypass`` (2 bits) the lookups
+   on the two ``jl_rob`` ports in the cycle.
 
 Error records and statistics
    ``*_err_valid`` with a 64-bit ``*_err_rec`` (word 1 in bits 63:32, word 0
@@ -769,6 +850,11 @@ of the path through the unit.
      - 767
      - 393
    * - ``jl_req``
+     - ``csr_lkp_limit``
+     - ``s_lkp_tready``
+     - 767
+     - 358
+   * - ``jl_req``
      - ``idx_req_hold_req``, ``bf_req_replay_valid``
      - ``s_lkp_tready``
      - 867
@@ -799,20 +885,30 @@ of the path through the unit.
      - 867
      - 110
 
+The ``csr_lkp_limit`` row comes from a synthesis of ``jl_req`` alone with
+the constraint file, in which the ``csr_write_share`` path took 414 ps. The
+limit reaches the compare straight from a register of ``jl_csr``.
+
 The lookup enable crosses two units in one cycle. The engine's init flags
 leave ``jl_upd`` within 400 ps, pass ``jl_csr`` in 200 ps and ``jl_req`` in
 367 ps, and reach the register outside in its 250 ps, with 150 ps for each
 of the three hops, which is exactly the period.
 
-Two groups of paths do not fit their budget yet. ``jl_bf`` runs
+One group of paths does not fit its budget yet. ``jl_bf`` runs
 ``req_bf_*`` and ``idx_bf_*`` through about 1,360 ps of pack logic in its
 last layout (see "Latency and timing as built"), against the 1,267 ps that
 a registered sender leaves, and needs the register stage after the pack
-logic. In ``jl_upd`` the select of ``upd_prb_*`` drives about 110 muxes,
-and the unbuffered synthesis estimate of 674 ps is over its 400 ps. The
-estimates are on ideal clocks without wires and with high fan-out nets
-unbuffered, so they overstate such nets. The layouts of ``jl_rob``,
-``jl_csr``, ``jl_idx`` and ``jl_prb`` with these budgets are in the README.
+logic.
+
+The select of ``upd_prb_*`` in ``jl_upd`` drives about 110 muxes, and the
+synthesis estimate of 674 ps is over its 400 ps. The estimates are on ideal
+clocks without wires and with high fan-out nets unbuffered, so they
+overstate such nets. In the layout of ``jl_upd`` the state decode and the
+buffer tree behind it take 366 ps, and the port meets its budget by 24 ps.
+``jl_prb`` meets its side of the pair by 23 ps, on the check-bit encode and
+the steering of the write word to the bank RAMs. The layouts of ``jl_rob``,
+``jl_csr``, ``jl_idx``, ``jl_prb`` and ``jl_upd`` with these budgets are in
+the README.
 
 The full-size synthesis (``make synth``) sees the joined paths whole, on
 ideal clocks without wires or buffering, and ``between.rpt`` gives the worst
@@ -899,22 +995,34 @@ bits that belong to the family (the low 16 for IPv4), or none when the
 entry is uncorrectable. A follower (see "Identical lookups") keeps its
 queried lengths in its record and for its probe-work credits, but issues no
 query, so its ``k`` in the stream is 0.
-``jl_bf_rank`` gives every queried length its rank, counted in six groups
-of eight and summed over the groups above, and the total ``k``. The lane
-of each length is its rank plus ``w``, modulo 32, and ranks 32 to 47 are the
-second query of their lane. Only lengths 17 to 32 can have a rank of 32 or
-more, so each lane selects its first query from 48 hashes and its second
-from 16.
+The lane of each length is its rank plus ``w``, modulo 32, and ranks 32 to
+47 are the second query of their lane. Rather than have every lane pick its
+query from the 48 hashes, the pack moves the hashes into rank order and
+then turns them by ``w``. A length's gap is the number of lengths above it
+that are not queried, and its rank is its place in the list of 48, counted
+from the longest, less its gap. The hashes move down by their gaps in two
+steps. Within each group of eight lengths the queried ones move down by
+their gap inside the group, a count over at most seven lengths. Then
+each group moves down as one block by the number of lengths not queried in
+the groups above it, which ``jl_bf_rank`` gives with the total ``k``. Each
+step takes two bits of the gap a stage, lowest first, and because the gaps
+never fall from one length to the next shorter one, no two hashes
+meet at a stage. An IPv4 lookup counts the 32 IPv6 lengths as not queried. For
+example, an IPv6 lookup that queries lengths 64, 61 and 40 moves 61 down by
+two places and 40 down by 22, so they take ranks 0, 1 and 2. The turn by
+``w`` then places ranks 0 to 31 as the first queries of the lanes and ranks
+32 to 47 as the second queries. It is controlled by a register, so only its
+mux depth follows the compaction.
 
 The pack register takes, at the end of cycle t, for every lane up to two
 queries (bank, word, bit positions, and the reassembly tag), and the
 lookup's record for reassembly: context (slot, family, prefix, short match,
-uncorrectable: 99 bits), queried mask (48), follower bit, first entry, span
-and ``k``. The register splits the path from the input ports through the
-length ranks, the lane compare and the 64-way hash select from the lane
-queues and reassembly, at a cycle of latency. Also in cycle t, ``w``
-advances by ``k`` and the entry pointer by the span, both from registers,
-so the rank logic is the only deep path of the cycle.
+uncorrectable: 99 bits), queried mask (48), follower bit, first entry, span,
+``k`` and the six group counts of the queried mask. The register splits the
+path from the input ports through the counts, the compaction and the turn
+from the lane queues and reassembly, at a cycle of latency. Also in cycle
+t, ``w`` advances by ``k`` and the entry pointer by the span, both from
+registers, so the pack logic is the only deep path of the cycle.
 
 A query's tag is its reassembly entry and slot, 10 bits: rank ``r`` of a
 lookup whose first entry is ``e`` goes to entry ``e + r / 16``, slot
@@ -1323,8 +1431,8 @@ alone at full size with the parts kept as units.
      - main cost
    * - pack
      - 65,000
-     - ranks, 32 lanes x (48 + 16) sources x 53 bits, pack register of 64
-       queries and the record
+     - group counts, compaction of 48 x 53 bits in five stages, turn of 64 x
+       53 bits, pack register of 64 queries and the record
    * - lanes
      - 105,000
      - 32 x 16 x 63 bits, two writes and one read a lane, oldest position

@@ -100,8 +100,10 @@ lists is an error and fails the run.
      - statuses, relocations with every route always in one of its buckets,
        write order, fence, counter arithmetic, AXI rules, initialisation
    * - unit/rob, unit/csr
-     - in-order release under backpressure; every register, the seed window,
-       the error log, statistics, and the C header against the RTL map
+     - in-order release under backpressure with results on all four ports,
+       head results and head pairs released cycle by cycle; every register,
+       the seed window, the error log, statistics, and the C header against
+       the RTL map
    * - t_smoke
      - both families, short and long routes, /0, defaults, counter zeroing
    * - t_equal_low_bits
@@ -139,7 +141,8 @@ lists is an error and fails the run.
    * - t_random_init
      - churn started from random register and RAM contents
    * - t_regs
-     - reset values, access types, statistics after known traffic, interrupt
+     - reset values, access types, LKP_LIMIT written from 0 to 255 (values
+       above 128 read 128), statistics after known traffic, interrupt
    * - t_invariants
      - every installed long route has its count, filter bits and mask bit,
        and every filter bit with a nonzero counter is set
@@ -193,8 +196,8 @@ lists is an error and fails the run.
        plus 0x18C must equal the errors counted. Where the engine may read a
        bucket or an entry more than once, only the lower bound is checked
    * - t_eq4_bound
-     - lookups positive at every length, alone and filling every slot, within
-       1,024 cycles
+     - lookups positive at every length, alone and filling every slot
+       (LKP_LIMIT 128), within 1,024 cycles
    * - t_same_route
      - short sequences of inserts, deletes and modifies of one route with no
        gap between them (insert then delete, delete then insert, a second
@@ -215,10 +218,14 @@ lists is an error and fails the run.
    * - t_backpressure
      - the status port held for 20,000 cycles while commands queue up, with
        lookups at 0.9 per cycle or more and within 1,024 cycles; the
-       response port held as long, with at most 128 lookups waiting; then
-       both ports held at random for 200 to 4,000 cycles at a time. Every
-       answer and status is checked once the ports open, and the invariants
-       of t_invariants at the end
+       response port held as long with LKP_LIMIT 24, and for a quarter of
+       that with 255 and with 3, where exactly 24, 128 and 8 lookups must
+       wait and 0x12C must count every cycle refused at the limit; every slot filled
+       and LKP_LIMIT lowered to 8, after which no lookup may be accepted
+       until fewer than 8 are in flight; then both ports held at random for
+       200 to 4,000 cycles at a time. No lookup is ever accepted with
+       LKP_LIMIT in flight. Every answer and status is checked once the
+       ports open, and the invariants of t_invariants at the end
    * - t_reg_race
      - default next hops rewritten under lookups, STAT_CTRL cleared under
        lookups and commands (each counter between the events after the
@@ -270,9 +277,10 @@ lists is an error and fails the run.
        route once that route is cleared and inserted again
    * - t_probe_pool
      - lookups at 90% hits under nested routes with PROBE_POOL 0, 1, 47, 48,
-       49, 100, 512 and 2,047, each written with lookups stopped: the value
-       reads back (2,047 as 512), nothing hangs, and every lookup completes
-       within 1,024 cycles with the response port open
+       49, 100, 512 and 2,047 and LKP_LIMIT 128, each pool written with
+       lookups stopped: the value reads back (2,047 as 512), nothing hangs,
+       and every lookup completes within 1,024 cycles with the response port
+       open
    * - t_full_churn
      - 1,010 long routes offered to a hash table of 1,024 entries, then
        inserts, deletes and modifies under lookups of installed routes, so
@@ -500,7 +508,8 @@ only the coverage build reads, and the labelled covers of the checkers in
 counted per instance (``--coverage-per-instance``), and the counts of the
 instances of one module are added up. The hits are those of the last run
 (see Results), and for a group of points they give the fewest and the most
-of any one point.
+of any one point. The filter stage's points (``jl_cov_bf``) changed with the
+query stream and have not been through a coverage run yet.
 
 .. list-table::
    :header-rows: 1
@@ -519,29 +528,32 @@ of any one point.
      - 8,192
    * - bank queue full, for each of the 32 banks
      - ``jl_cov_bf``: the issue side's room count of the bank at 0
-     - 15 to 58
+     - not yet run
    * - a word read for two or more queries
      - ``jl_cov_bf``: two or more entries of a bank marked read
-     - 538
-   * - answers arriving at a full reassembly window
-     - ``jl_cov_bf``: window not ready with any bank answer valid
-     - 1,710
-   * - a lookup held because the window is full
-     - ``jl_cov_bf``: buffer head valid with the window not ready
-     - 4,206
+     - not yet run
+   * - a lane with three or more queries waiting
+     - ``jl_cov_bf``: the occupancy of any lane
+     - not yet run
+   * - a lookup with more than 32 queries
+     - ``jl_cov_bf``: a second query for some lane in the pack register
+     - not yet run
+   * - a lookup of three reassembly entries, the ring more than half full
+     - ``jl_cov_bf``: span 3 in the pack register, ring occupancy over 32
+     - not yet run
    * - two lookups released in one cycle
      - ``jl_cov_bf``: the pair release of ``jl_bf_reasm``
-     - 61,104
+     - not yet run
+   * - a pair of releases to both ``jl_rob`` ports, to both probe ports,
+       and to one of each
+     - ``jl_cov_bf`` (``c_pair_rob``, ``c_pair_prb``, ``c_pair_mixed``)
+     - not yet run
+   * - a lookup with no query sent on in its allocation cycle
+     - ``jl_cov_bf``: the release from the pack register at an empty ring
+     - not yet run
    * - a follower taken
-     - ``jl_cov_bf``: a lookup marked as a follower taken by the window
-     - 10,879
-   * - a replay pass
-     - ``jl_cov_bf``: hashes of a further pass returned by ``jl_req``
-     - 1,084
-   * - a spill, and a further pass taken
-     - ``jl_cov_bf_issue`` on ``jl_bf_issue``: the last query of a lookup
-       moved to the spill register, a continuation taken
-     - 2,593 and 1,084
+     - ``jl_cov_bf``: a follower in the pack register
+     - not yet run
    * - both probe lanes granted in one cycle
      - ``jl_cov_prb`` on ``jl_prb_arb``
      - 9,032
@@ -688,7 +700,7 @@ is checked at full size in every simulation. The proofs, their sizes and
 what each leaves out are listed in ``formal/README.rst``.
 
 All proofs are unbounded (PDR or k-induction) except the filter
-reassembly, which is a bounded check of 12 cycles from reset that is not
+reassembly, which is a bounded check of 10 cycles from reset that is not
 shown to reach every state. The relocation engine's property that every
 moved entry stays in one of its two buckets at every write is proved by
 k-induction with helper invariants. A task that does not finish is a
@@ -705,8 +717,8 @@ described in ``formal/README.rst``.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic
-and 15 in the datapath, drawn at random from the unit files by
+``dv/mutants/mutants.tsv`` holds 28 one-line faults, 14 in control logic
+and 14 in the datapath, drawn at random from the unit files by
 ``scripts/mutants.py draw``. They are deliberate test bugs. ``make
 mutants`` applies each fault to a copy of ``rtl/`` and runs the test named
 in its row, which must then fail. Every named testbench is first run on
@@ -739,6 +751,12 @@ which ``check --fix-lines`` followed, and removed the line of M037. M040
 was drawn in its place and is killed by the filter testbench. M019, M039
 and M040 were run again on the changed RTL, but the whole target, and the
 M032 proof in particular, was not.
+
+The filter stage's rework removed the input buffer, and with it M018 and
+M031, and the line of M040, which now sits on the positive slots of the
+reassembly head and is killed by t_smoke. M001 and M038 moved with their
+text. No rows were drawn in place of M018 and M031, and the target has
+not been run on this revision.
 
 Not yet in place
 ----------------

@@ -102,6 +102,30 @@ localparam JL_BF_BIT_W = 6;
 localparam JL_BF_K = 6;
 localparam JL_BF_WORD_AW_MAX = 12;
 
+// filter stage: query stream, lanes, bank queues and reassembly ring
+localparam JL_BF_LANES = 32;
+localparam JL_BF_LANE_ROWS = 16;
+localparam JL_BF_QDEPTH = 6;
+localparam JL_BF_RA_AW = 6;
+localparam JL_BF_RA_SLOTS = 16;
+localparam JL_BF_RA_SLOT_W = 4;
+localparam JL_BF_MAX_SPAN = 3;
+localparam JL_BF_TAG_W = 10;
+localparam JL_BF_POS_W = 10;
+localparam JL_BF_QUERY_W = 63;
+localparam JL_BF_QUERY_TAG_LSB = 53;
+
+// filter credits held by jl_req: query credits for places in the lanes,
+// entry credits for reassembly entries
+localparam JL_BF_QCREDITS = JL_BF_LANES * JL_BF_LANE_ROWS;
+localparam JL_BF_QCREDIT_MIN = 48;
+localparam JL_BF_QRESERVE_V4 = 16;
+localparam JL_BF_QRESERVE_V6 = 48;
+localparam JL_BF_ECREDITS = 1 << JL_BF_RA_AW;
+localparam JL_BF_ECREDIT_MIN = 3;
+localparam JL_BF_ERESERVE_V4 = 1;
+localparam JL_BF_ERESERVE_V6 = 3;
+
 // hash table geometry
 localparam JL_HT_BANKS = 8;
 localparam JL_HT_BANK_W = 3;
@@ -180,4 +204,5 @@ localparam [5:0] JL_DEF_KICK_LIMIT = 6'd3;
 localparam JL_KICK_LIMIT_MAX = 3;
 localparam JL_POOL_W = 11;
 localparam [10:0] JL_DEF_PROBE_POOL = 11'd512;
+localparam [7:0] JL_DEF_LKP_LIMIT = 8'd24;
 localparam JL_HOLD_WAIT = 16;
