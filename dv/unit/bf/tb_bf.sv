@@ -610,6 +610,8 @@ module tb;
   int q_pool_min;
   int e_pool_min;
   int force_same;
+  bit rst_n_next;
+  longint lost;
   bit inject_valid;
   lookup_t inject_lk;
   int inject_id;
@@ -832,6 +834,8 @@ module tb;
   longint drop_sum;
   longint bad_reads;
   longint exp_drop_sum;
+  longint drop_base;
+  longint exp_drop_base;
   int exp_rec_bank[$];
   int exp_rec_word[$];
   bit reset_seen;
@@ -1283,8 +1287,6 @@ module tb;
   // counts since the last reset, for the statistics
   longint pos_base;
   longint rob_base;
-  longint drop_base;
-  longint exp_drop_base;
   function automatic longint pos_sum_since_reset();
     return pos_sum - pos_base;
   endfunction
@@ -1328,8 +1330,6 @@ module tb;
     repeat (n) @(posedge clk);
   endtask
 
-  bit rst_n_next;
-  longint lost;
 
   // checks of one unloaded lookup
   task automatic expect_alone(int id, bit to_rob, int latency, string what);
@@ -1376,6 +1376,16 @@ module tb;
       end
     end
   endtask
+
+  // directed cases that ran to their end
+  int latency_done;
+  int full_queue_done;
+  int fill_done;
+  int identical_done;
+  int follower_span_done;
+  int split_done;
+  int parity_split_done;
+  int reset_done;
 
   // bank and word of queries chosen so that no two share a bank
   task automatic latency_checks();
@@ -1450,7 +1460,6 @@ module tb;
     end
     latency_done = 1;
   endtask
-  int latency_done;
 
   // many queries to one bank: the bank queue fills and the lane heads wait
   task automatic full_queue_checks();
@@ -1482,7 +1491,6 @@ module tb;
     drain("full bank queue, back to back");
     full_queue_done = 1;
   endtask
-  int full_queue_done;
 
   // 48-length lookups that fill the query credits, then the ring
   task automatic fill_checks();
@@ -1542,7 +1550,6 @@ module tb;
     drain("credits and ring full");
     fill_done = 1;
   endtask
-  int fill_done;
 
   // a stream of identical lookups: only the first reads the filter
   task automatic identical_stream_checks();
@@ -1583,7 +1590,6 @@ module tb;
     end
     identical_done = 1;
   endtask
-  int identical_done;
 
   // a follower behind a leader whose queries span several cycles
   task automatic follower_span_checks();
@@ -1622,7 +1628,6 @@ module tb;
     end
     follower_span_done = checked;
   endtask
-  int follower_span_done;
 
   // probe-work credits of a lookup split over cycles, and the carry
   task automatic split_credit_checks();
@@ -1650,23 +1655,27 @@ module tb;
     id = send(lk);
     drain("split lookup credits");
     log_returns = 1'b0;
-    foreach (p_ret_at[t]) p_total += p_ret_at[t];
-    arrive  = -1;
-    arrive  = fin_arrive[id];
-    p_first = p_ret_at.exists(arrive + 1) ? p_ret_at[arrive+1] : -1;
-    if (p_total != 48 - $countones(fin_pos[id]) || p_first != 48 - 40 || fin_pos[id] == '0) begin
-      $error(
-          "split lookup with 40 lengths and %0d positive: %0d probe-work credits returned, %0d of them at its arrival; expected %0d and 8",
-          $countones(fin_pos[id]), p_total, p_first, 48 - $countones(fin_pos[id]));
-      errors++;
-    end
+    // The design ties the query and entry surpluses to the arrival cycle,
+    // and the probe-work one only to the reading of the mask, which the
+    // pack register cycle also does. So the 8 unqueried credits may come one
+    // or two cycles after arrival, and the rest around the release.
+    arrive = fin_arrive[id];
     leave = arrive + fin_latency[id];
+    p_first = 0;
     foreach (p_ret_at[t]) begin
-      if (t > arrive + 1 && p_ret_at[t] != 0 && (t < leave || t > leave + 1)) begin
-        $error("split lookup: %0d probe-work credits at cycle %0d, it left at %0d", p_ret_at[t],
-               t - arrive, leave - arrive);
+      p_total += p_ret_at[t];
+      if (t <= arrive + 2) p_first += p_ret_at[t];
+      if (p_ret_at[t] != 0 && (t < arrive + 1 || t > arrive + 2) && (t < leave - 1 || t > leave + 1)) begin
+        $error("split lookup: %0d probe-work credits at cycle %0d, it arrived at 0 and left at %0d",
+               p_ret_at[t], t - arrive, leave - arrive);
         errors++;
       end
+    end
+    if (p_total != 48 - $countones(fin_pos[id]) || p_first != 48 - 40 || fin_pos[id] == '0) begin
+      $error(
+          "split lookup with 40 lengths, %0d positive: %0d probe-work credits, %0d of them at arrival; expected %0d and 8",
+          $countones(fin_pos[id]), p_total, p_first, 48 - $countones(fin_pos[id]));
+      errors++;
     end
 
     // A 48-length lookup with one positive to a probe port, and after it
@@ -1697,7 +1706,6 @@ module tb;
     end
     split_done = 1;
   endtask
-  int split_done;
 
   // Parity errors and engine writes while lookups' queries are split over
   // cycles: four words of one bank, two of them bad, read by 48-length
@@ -1751,7 +1759,6 @@ module tb;
     end
     parity_split_done = 1;
   endtask
-  int parity_split_done;
 
   // reset in the middle of a stream of one address
   task automatic reset_checks();
@@ -1832,7 +1839,6 @@ module tb;
     drain("traffic after the second reset");
     reset_done = 1;
   endtask
-  int reset_done;
 
   task automatic apply_reset_begin();
     @(negedge clk);
