@@ -125,6 +125,9 @@ the response channel is always ready.
 | 99.9th percentile latency | 64 cycles or less | 25 cycles | perf (t_perf_lookup) |
 | unloaded latency, one probe | 14 cycles (design) | 14, and 17 and 20 with two and three probes; 10 without a probe | test (t_latency) |
 | identical lookups, several long lengths under one /16 | 1.0 (design) | 1.000 | test (t_follower) |
+| filter stage alone, lookups per cycle, queried lengths drawn from the public-shaped table (37% IPv6, since the counts above 16 alone are 37.2% of its lookups) | 0.99 or more | 0.9941 (0.9933 to 0.9966 over seeds 1 to 8) | test (unit/bf) |
+| filter stage alone, lookups per cycle, every lookup IPv6 with 32 lengths | 0.5 or more | 0.6833 | test (unit/bf) |
+| filter stage alone, lookups per cycle, every lookup IPv6 with 48 lengths | 0.33 or more | 0.4577 | test (unit/bf) |
 | worst lookup positive at every length, 128 at once | 1,024 cycles or less | 695 (IPv6), 482 (IPv4) | perf (t_eq4_bound) |
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries | perf (t_insert_fail) |
@@ -236,9 +239,6 @@ control outputs known for 200 cycles after reset.
   table load, where most inserts end with TABLE_FULL after a relocation
   search, and the engine never needed a held cycle. The held-cycle case is
   measured by `t_walk_rate`.
-- A /16 with more than 16 lengths present takes further filter passes: in
-  the filter unit testbench random masks run at 0.73 lookups per cycle and
-  lookups positive at all 48 lengths at 0.035.
 - On the public-shaped table (`+TABLE=public`), where a lookup meets 18.0
   lengths above /16 on average at full size and 29.6 for IPv6, the further
   filter passes miss the targets. At full size `t_perf_lookup` measures
