@@ -1805,6 +1805,16 @@ module tb;
     drain("ordinary traffic after reset");
     compare_arrays("after reset");
 
+    // reset with the lanes, banks and ring full of 48-length lookups
+    gen_mode   = MODE_LEN48;
+    gen_enable = 1;
+    wait_cycles(300);
+    apply_reset_begin();
+    gen_enable = 0;
+    apply_reset_end(1'b0);
+    run_cycles(MODE_ORDINARY, 1000);
+    drain("traffic after a reset under load");
+
     // a lookup and an engine write in the first cycle after reset
     apply_reset_begin();
     shuffle_banks(banks);
