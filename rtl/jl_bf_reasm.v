@@ -324,7 +324,11 @@ module jl_bf_reasm #(
   wire [RA_AW:0] ra_head_one = ra_head_q + {{RA_AW{1'b0}}, 1'b1};
   wire [DEPTH-1:0] ra_head_oh_one = {ra_head_oh_q[DEPTH-2:0], ra_head_oh_q[DEPTH-1]};
 
-  // entries taken by the lookup in the pack register
+  // entries taken by the lookup in the pack register; the span widened
+  // past the pointer, of which the low bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RA_AW+3:0] ra_alloc_span_w = {{(RA_AW + 1) {1'b0}}, alloc_span};
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [DEPTH-1:0] ra_alloc_take;
   reg [DEPTH-1:0] ra_alloc_first;
   reg [DEPTH*NSLOT-1:0] ra_alloc_pend;
@@ -334,7 +338,7 @@ module jl_bf_reasm #(
     ra_alloc_pend = {(DEPTH * NSLOT) {1'b0}};
     for (e = 0; e < DEPTH; e = e + 1) begin
       ra_alloc_off = e[RA_AW-1:0] - alloc_entry;
-      ra_alloc_take[e] = alloc_valid && (ra_alloc_off < {{(RA_AW - 3) {1'b0}}, alloc_span});
+      ra_alloc_take[e] = alloc_valid && ({3'b000, ra_alloc_off} < {{RA_AW{1'b0}}, alloc_span});
       ra_alloc_first[e] = alloc_valid && !ra_bypass && (ra_alloc_off == {RA_AW{1'b0}});
       for (s = 0; s < NSLOT; s = s + 1) begin
         ra_alloc_pend[e*NSLOT+s] = !alloc_follow &&
@@ -368,7 +372,7 @@ module jl_bf_reasm #(
         end
       end
       if (alloc_valid) begin
-        ra_tail_q <= ra_tail_q + {{(RA_AW - 2) {1'b0}}, alloc_span};
+        ra_tail_q <= ra_tail_q + ra_alloc_span_w[RA_AW:0];
       end
       if (ra_bypass) begin
         ra_head_q      <= ra_head_one;
