@@ -187,9 +187,12 @@ have not been run on the reworked filter stage.
   0.9223 with the command queue never empty (target 0.93), `make perf`
   lines 207 and 208, listed in `dv/tests/known_issues.txt`. The filter stage
   alone carries a stream drawn from the same distribution of queried
-  lengths at 0.9941 (`unit/bf`), so the loss is in how the top level's
-  lookups meet in the filter banks or in the other units, and has not been
-  traced. The same table passes at the reduced size of `make test`.
+  lengths at 0.9941 (`unit/bf`). In `t_perf_lookup 207` intake waited for
+  probe-work credits in 10,516 cycles and at LKP_LIMIT in 4,884 of 215,400:
+  a lookup holds a probe-work credit for every queried length while it is
+  in the filter stage, and with 18 queried lengths per lookup the pool of
+  512, the most that keeps the 1,024-cycle bound, runs short. The same
+  table passes at the reduced size of `make test`.
 - The median latency target at full offered load is met by limiting the
   lookups in flight (LKP_LIMIT, default 24). At one lookup offered every
   cycle and one response a cycle, a cycle in which the reorder head is late
