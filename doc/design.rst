@@ -856,7 +856,7 @@ of the path through the unit.
      - 767
      - 358
    * - ``jl_req``
-     - ``idx_req_hold_req``, ``bf_req_replay_valid``
+     - ``idx_req_hold_req``
      - ``s_lkp_tready``
      - 867
      - 211
@@ -1723,13 +1723,14 @@ Bound from detection to repair
 Latency and timing as built
 ---------------------------
 
-An unloaded lookup with one probe takes 14 cycles from acceptance to
+An unloaded lookup with one probe takes 15 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
 lookup adds 3 cycles. A lookup with no positive length spends one cycle in
-``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 10 cycles, or 7 when its index
-entry has no mask bit set. ``t_latency`` (``make test``) measured 14, 17 and
-20 cycles for one, two and three probes and 7 and 10 cycles without a probe,
-for both families. The probe and release rows are also checked cycle by
+``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 10
+cycles, or 7 when its index entry has no mask bit set. ``t_latency``
+(``make test``) measured 15, 18 and 21 cycles for one, two and three probes
+and 7 and 10 cycles without a probe, for both families. The previous filter
+stage took one cycle less for a lookup that probes. The probe and release rows are also checked cycle by
 cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
 
 .. list-table::
@@ -1739,10 +1740,11 @@ cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
      - cycles
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
-   * - filter packing, window, bank queue, filter read and test,
-       reassembly (an empty bank queue is read on arrival, and a lookup
-       leaves in the cycle its last answer arrives)
-     - 5
+   * - filter packing, lanes and issue, bank queue, filter read and
+       test, reassembly and the positive-length stage (an empty bank queue
+       is read on arrival, and a lookup leaves in the cycle its last answer
+       arrives)
+     - 6
    * - probe: key, hash, bank grant, read with raw compare and syndromes
        (cycle 0 to 3 of "Timing of one probe")
      - 4
@@ -1835,50 +1837,41 @@ worst slacks per unit at the slow corner.
      - worst slack (ps)
      - path
    * - ``jl_req``
-     - 23,251
-     - +151
+     - 22,551
+     - +221
      -
    * - ``jl_idx``
-     - 14,160
-     - +3
+     - 14,055
+     - +190
      -
    * - ``jl_bf``
-     - 192,540
-     - -241
-     - the engine's write data (``upd_bf_wr_data``) to the pins of every
-       bank RAM, an unbuffered net, and -211 ps from the replay flag of
-       ``jl_req`` to the reassembly
+     - 417,601
+     - -360
+     - the lane state (``ln_empty_q``) through the heads' order and the
+       issue decision to the bank room counts of the issue stage
    * - ``jl_prb``
-     - 147,061
-     - +59
+     - 149,379
+     - +84
      -
    * - ``jl_rob``
-     - 27,753
-     - +214
+     - 27,960
+     - +222
      -
    * - ``jl_upd``
-     - 61,180
-     - +126
+     - 60,947
+     - +38
      -
    * - ``jl_csr``
-     - 35,126
-     - +46
+     - 35,106
+     - +67
      -
 
-The cell counts include the RAM macros of the unit. The run before the
-port budgets (500 ps on every port) gave 502,886 cells, met the estimate by
-57 ps and missed in two units, ``jl_bf`` by 238 ps (the replay flag through
-the pack logic) and ``jl_upd`` by 94 ps (the issue count of the counter
-memory port to its read count). The layout of ``jl_upd`` met the clock at
-both corners. ``jl_bf`` does not: its inputs from ``jl_req`` and ``jl_idx``
-(the replay flag, the index answer) run through the length mux, the rank
-prefix counts, the rank compares and the hash select of ``jl_bf_pack`` and
-the bypass of ``jl_bf_buf`` in about 1,360 ps of cells after the port,
-against the 1,167 ps that the former port budget of 500 ps left. The layout
-misses by 251 ps at WC on 11,918 endpoints, and by 41 ps on a second group
-from the bank answer tags to the reassembly release registers. The fix is a
-register stage between the pack logic and the input buffer, which costs a
-cycle of latency and has not been made.
+This is the full-size ``make synth`` of the reworked filter stage: 727,604
+cells (132,491 registers), and the estimate with wires, clock tree and
+buffers meets the clock by 76 ps. The cell counts include the RAM macros of
+the unit. ``jl_bf`` is over its cap of 350,000 cells. Its pack path, which
+missed in the previous design's layout, ends at the pack register now. The
+strict miss of the issue stage's room counts has not been laid out.
 
 Resets and errors
 -----------------
