@@ -1422,38 +1422,50 @@ The filter stage must stay at 350,000 cells or fewer at full size
 measured cost of the previous design's parts (its input buffer took 3.7
 cells a stored bit, a four-entry bank 1,840 cells, a 48-way select of 53
 bits about 1,560 cells). The measured column is the synthesis of ``jl_bf``
-alone at full size with the parts kept as units.
+alone at full size with the parts kept as units (``tools/synth.tcl`` with
+``SYNTH_TOP=jl_bf`` and the parts in ``SYNTH_UNITS``). The stage misses its
+cap, most of all in reassembly, where the answer decode onto 1,024 slots,
+the records and the head judged at every entry came to twice the share,
+and in the lanes, at 3.9 cells a stored bit.
 
 .. list-table::
    :header-rows: 1
 
    * - part
      - budget (cells)
+     - measured (cells)
      - main cost
    * - pack
      - 65,000
-     - group counts, compaction of 48 x 53 bits in five stages, turn of 64 x
-       53 bits, pack register of 64 queries and the record
+     - 44,774
+     - ranks, compaction of the hashes into rank order and the turn by w,
+       pack register of 64 queries and the record
    * - lanes
      - 105,000
+     - 125,964
      - 32 x 16 x 63 bits, two writes and one read a lane, oldest position
    * - issue
      - 40,000
+     - 49,687
      - order of 32 heads, 64 ports x 16 sources x 58 bits, staging
    * - banks (32)
      - 75,000
-     - about 2,350 a bank: six-entry queue, age order, word compare, held
+     - 78,500
+     - about 2,450 a bank: six-entry queue, age order, word compare, held
        word, one tester
    * - reassembly
      - 55,000
+     - 120,347
      - 64 x 16 slots, 32 answer ports decoded onto 1,024 slots, 64 lookup
        records, release of two, two positive-length stages
    * - parity and top
      - 10,000
+     - 5,697
      - parity log and reports, credit sums, statistics, engine ports, 128
        RAM macros
    * - total
      - 350,000
+     - 425,070
      -
 
 
