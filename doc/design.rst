@@ -22,15 +22,16 @@ Units
    * - unit
      - job
    * - ``jl_req``
-     - intake, reorder-slot allocation against 128 credits, probe-work
-       credits, index address, filter hashes for every candidate length,
-       the same-lookup compare, held intake cycles for the engine
+     - intake, reorder-slot allocation up to ``LKP_LIMIT`` lookups in
+       flight, probe-work credits, index address, filter hashes for every
+       candidate length, the same-lookup compare, held intake cycles for the
+       engine
    * - ``jl_idx``
      - the four index RAMs (IPv4 and IPv6, even and odd /16), SECDED
        correction, and the engine's walk port
    * - ``jl_bf``
-     - packing of the queried lengths into eight slots, query issue, 32
-       filter banks with coalescing queues, reassembly of each lookup's
+     - the query stream of the queried lengths over 32 lanes, query issue,
+       32 filter banks with coalescing queues, reassembly of each lookup's
        positive lengths in order, parity reports
    * - ``jl_prb``
      - lookup context by reorder slot, two probe lanes, 8 hash-table banks of
@@ -53,11 +54,13 @@ are in ``rtl/include/jl_upd_states.vh``.
 Lookup path
 -----------
 
-A request is accepted when ``jl_req`` has a free reorder slot, lookups are
-enabled, the filter stage's input buffer has room and the probe-work pool
-holds the family's candidate count (16 or 48). The slot is the request's
-sequence number modulo 128, and the tag and family are written into
-``jl_rob`` at acceptance, so neither travels down the pipe.
+A request is accepted when lookups are enabled, fewer than ``LKP_LIMIT``
+lookups are in flight (accepted and not yet answered, at most the 128
+reorder slots), the filter stage has query and entry credits, the
+probe-work pool holds the family's candidate count (16 or 48) and the cycle
+is not held for the engine. The slot is the request's sequence number
+modulo 128, and the tag and family are written into ``jl_rob`` at
+acceptance, so neither travels down the pipe.
 
 The front end is fixed-latency and never stalls. The cycle after acceptance
 ``jl_req`` issues the index read, and ``JL_IDX_RD_LAT`` (3) cycles later
@@ -68,19 +71,20 @@ is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
 same cycle as the index result.
 
-``jl_bf`` packs the hashes of the lookup's queried lengths into sixteen
-slots as it arrives, so the input buffer holds 53 bits a query instead of
-48 hashes. A lookup with more than sixteen queried lengths gets its hashes
-again from ``jl_req`` for each further pass of eight. A lookup identical
-to the one before it issues no query and takes that lookup's positive
-lengths. The issue stage sends each slot to its bank, up to two a bank per
-cycle. Each bank reads one word a cycle, the read answers every query
-waiting in the bank for that word, and the bank hands the answers to
-reassembly one a cycle. A query is positive when all six of its bits are
-set or the word's parity is bad. Reassembly holds 16 entries in arrival
-order and releases the oldest lookup once none of its slots is pending. A
-lookup with no positive length, or with an uncorrectable index entry, goes
-straight to ``jl_rob``. The section "Filter stage" below gives the details.
+``jl_bf`` turns every queried length of the lookup into one query and
+puts the queries of all lookups into one stream over 32 lanes, longest
+length first within a lookup, so that a lookup with few lengths shares the
+slots of a cycle with the next one. A lookup identical to the one before it
+issues no query and takes that lookup's positive lengths. Each lane issues
+its head to the head's bank, up to two a bank per cycle, one from the even
+and one from the odd lanes. Each bank reads
+one word a cycle, the read answers every queued query for that word, and
+the bank hands the answers to reassembly one a cycle. A query is positive
+when all six of its bits are set or the word's parity is bad. Reassembly
+holds 64 entries of sixteen slots in arrival order and releases the
+oldest lookup, and the one after it, once none of their slots is pending. A lookup with no positive length,
+or with an uncorrectable index entry, goes straight to ``jl_rob``. The
+section "Filter stage" below gives the details.
 
 ``jl_prb`` keeps the context of every lookup with positive lengths by
 reorder slot. Lane 0 serves even slots and lane 1 odd slots. A lookup that
@@ -98,18 +102,21 @@ the answer. A probe that found no clean match but read an uncorrectable
 entry ends the lookup with the error kind. The section "Probe loop" below
 gives the stages cycle by cycle.
 
-``jl_rob`` takes up to three results a cycle, fills in the family's
-default next hop, and releases the head slot when it is filled and the
-response channel is ready. A result for the head slot goes to the output
-register in the cycle it arrives, so ``m_rsp_tvalid`` rises the next cycle,
-whether the result came from ``jl_bf`` or from a probe lane. The slot's
-credit returns to ``jl_req`` when the response is accepted.
+``jl_rob`` takes up to four results a cycle, two from the filter stage
+(one for an even and one for an odd slot) and one from each probe lane. It
+fills in the family's default next hop and releases the head slot when it
+is filled and the response channel is ready. A result for the head slot
+goes to the output register in the cycle it arrives, so ``m_rsp_tvalid``
+rises the next cycle, whether the result came from ``jl_bf`` or from a
+probe lane. The slot's credit returns to ``jl_req`` when the response is
+accepted.
 
 Probe-work credits
 ~~~~~~~~~~~~~~~~~~
 
 A lookup reserves 16 (IPv4) or 48 (IPv6) credits at acceptance. ``jl_bf``
-returns ``reserved - popcount(mask)`` when it reads the lookup's mask and
+returns ``reserved - popcount(mask)`` two cycles after the lookup arrives
+(later when the carry of "Reassembly" holds credits back) and
 ``popcount(mask) - popcount(positives)`` when it releases the lookup (all
 that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
 and the lookup's remaining positive lengths when it ends. The pool,
@@ -119,6 +126,39 @@ lookup positive at every length under 1,024 cycles. A larger pool would let
 more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
 would no longer hold.
 
+Lookups in flight
+~~~~~~~~~~~~~~~~~
+
+``jl_req`` counts the lookups in flight in ``req_inflight_q``. The count
+goes up at acceptance and down when ``jl_rob`` returns a slot, and intake is
+open only while it is below ``LKP_LIMIT`` (reset value 24). ``jl_csr`` clamps
+the register to 8 to 128 and registers the clamped value, which keeps the
+compare on the way to ``s_lkp_tready`` between two flops. A write reaches
+intake two cycles after it is performed. Because the compare is "less
+than", a limit written below the count holds intake until enough responses
+have left.
+
+We limit the lookups in flight for the latency at full load. With a lookup
+offered every cycle and the response channel always ready, the block takes
+one lookup a cycle and releases one a cycle in order. Every cycle in which
+the reorder head is not ready adds a lookup to the backlog, and only a cycle
+in which intake is refused takes one away. The credit pools of the filter
+stage almost never refuse intake. With the 128 slots as the only bound the
+backlog keeps growing, and the median latency becomes the running maximum
+of the lookups' own latencies. ``t_perf_lookup`` 102 measured a median of 27
+cycles that way, with the 99th and 99.9th percentiles also at 27, against
+the target of 24. With at most N lookups in flight and one leaving a cycle,
+a lookup spends about N cycles in the block, and a slow lookup at the head
+now refuses intake instead of lengthening the queue. The limit thus trades
+rate for latency. At 24, ``t_perf_lookup`` 102 runs at 0.9998 lookups a
+cycle with a median of 23 cycles, and line 111 (the public-shaped table) at
+0.9979 with a median of 23. At 22 line 111 dropped to 0.989 lookups a
+cycle, below the target of 0.99, and at 26 the medians were 25.
+
+The tests of the 1,024-cycle bound (``t_eq4_bound`` and ``t_probe_pool``)
+set ``LKP_LIMIT`` to 128, because the most work queues ahead of a lookup
+when every slot is in use.
+
 Probe loop
 ----------
 
@@ -126,7 +166,7 @@ Each lane is a loop of stages around its bank request. A lookup enters the
 loop either straight from ``jl_bf`` (when the lane has nothing waiting for
 the pick) or through the age pick, probes its longest remaining positive length, and on a miss goes
 round again with the next length without passing the pick. Cycle numbers
-below count from the cycle in which ``bf_prb_valid`` is high.
+below count from the cycle in which the lane's ``bf_prb0_valid`` or ``bf_prb1_valid`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -381,6 +421,27 @@ and the output is free. A slot that becomes the head with its result already
 stored leaves the cycle after the previous head, so release runs at one a
 cycle.
 
+The filter stage has one port for even slots and one for odd slots, and
+only the one of the head's parity can carry the head. ``jl_rob`` picks it
+with the low bit of its head register ahead of the compare, so the merge
+has four sources as it would with a single filter port: the stored head,
+the picked filter port and the two lanes. The filter ports come straight
+from registers and leave ``jl_rob`` 1,267 ps, so the pick costs nothing
+that matters, and the lane ports, which arrive 750 ps into the cycle, pass
+the same compare, decode and merge. For example, when the head is slot 6
+and the filter stage releases slots 6 and 7 together, slot 6 goes from
+``bf_rob0_*`` to the output register in that cycle, slot 7 is written into
+its slot from ``bf_rob1_*``, and it leaves in the next cycle.
+
+Synthesis of ``jl_rob`` alone with the port budgets, on ideal clocks without
+buffering, gives a worst slack of -96 ps, at the write of a lane result into
+its slot. With one filter port it gave -98 ps, at the output buffer. The
+layout meets the clock with 73 ps at WC (50 ps with one filter port). The
+sign-off watches the path from the lane ports to the output buffer as
+``head_merge``, which keeps 205 ps at WC against 223 ps with one filter
+port. Its data arrives 3 ps later, and the rest of the difference is the
+setup time of another end register.
+
 Timing of one probe
 ~~~~~~~~~~~~~~~~~~~
 
@@ -394,7 +455,7 @@ For an unloaded lookup whose first probe hits:
      - logic in the cycle
    * - 0
      - A
-     - ``bf_prb_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
+     - the lane's ``bf_prb*_valid``; prefix OR over ``pos`` (6 levels), one-hot of the
        longest length, prefix masked; key register loaded
    * - 1
      - H
@@ -484,37 +545,56 @@ jl_req to jl_bf
    lookups") arrive in the same cycle as ``idx_bf_valid`` and the index
    result: ``_short_valid``, ``_short_len``, ``_short_nh``, ``_mask`` (48
    bits, upper 32 zero for IPv4) and ``_uncorrectable``.
-   ``bf_req_buf_free`` pulses when a lookup enters the issue window, from
-   the input buffer or straight from the input. ``jl_req`` admits a lookup
-   only when it holds one of these ``BF_IN_DEPTH`` (8) buffer credits.
-   ``bf_req_replay_valid`` (registered, one cycle) with ``_family`` and
-   ``_prefix`` asks for a lookup's hashes again. ``jl_req`` refuses intake
-   in that cycle, sends the prefix down its hash stages in the gap, and
-   raises ``req_bf_replay`` with the hashes on ``req_bf_hash`` four cycles
-   later, in a cycle without ``req_bf_valid``.
+   ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret`` (4 bits)
+   return query and reassembly entry credits (see "Credits" under "Filter
+   stage"). ``jl_req`` admits a lookup only when 48 query credits and 3
+   entry credits are free, and reserves 16 and 1 for IPv4 or 48 and 3 for
+   IPv6.
 
 Probe-work credit returns
    ``bf_req_pcredit_ret`` (7 bits) and ``prb_req_pcredit_ret`` (8 bits) are
    counts returned in this cycle.
 
 jl_bf to jl_prb
-   ``bf_prb_valid`` with ``_slot``, ``_family``, ``_prefix``, ``_pos`` (bit
+   ``bf_prb0_valid`` (even slots, lane 0) and ``bf_prb1_valid`` (odd slots,
+   lane 1), each with ``_slot``, ``_family``, ``_prefix``, ``_pos`` (bit
    ``i`` is length ``17 + i``, never zero), ``_short_valid``, ``_short_len``
-   and ``_short_nh``; at most one a cycle, never refused. ``jl_prb`` holds a
-   context per slot, so there is always room.
+   and ``_short_nh``; at most one a port a cycle, never refused. ``jl_prb``
+   holds a context per slot, so there is always room.
 
 Results into jl_rob
-   ``bf_rob_*``, ``prb_rob0_*`` and ``prb_rob1_*`` each carry ``valid``,
-   ``slot``, ``kind`` (``JL_KIND_MATCH``, ``_DEFAULT``, ``_ERROR``),
-   ``nh`` and ``len`` (7 bits). For DEFAULT and ERROR ``nh`` and ``len`` are
-   don't-care and ``jl_rob`` substitutes the default. The three ports never
-   name the same slot in one cycle and every slot is written exactly once
-   per allocation. ``prb_rob0_*`` and ``prb_rob1_*`` are not registered at
-   the sender: they come from the decision stage of the probe loop through
-   a few gates, so that a hit reaches the output register in its decision
-   cycle. ``rob_prb_head`` is the oldest allocated slot (the next
-   to release), used for age. ``rob_upd_pending`` has bit ``s`` set while
-   slot ``s`` is allocated and its result has not been written.
+   Four ports carry results. Each has ``valid``, ``slot``, ``kind``
+   (``JL_KIND_MATCH``, ``_DEFAULT``, ``_ERROR``), ``nh`` and ``len`` (7 bits).
+
+   .. list-table::
+      :header-rows: 1
+
+      * - ports
+        - slots
+        - driven from
+      * - ``bf_rob0_*``
+        - even
+        - the release register of ``jl_bf``
+      * - ``bf_rob1_*``
+        - odd
+        - the release register of ``jl_bf``
+      * - ``prb_rob0_*``
+        - even (lane 0)
+        - the decision stage of lane 0, through the fast-result select
+      * - ``prb_rob1_*``
+        - odd (lane 1)
+        - the decision stage of lane 1, through the fast-result select
+
+   For DEFAULT and ERROR ``nh`` and ``len`` are don't-care and ``jl_rob``
+   substitutes the default. No two ports name the same slot in one cycle,
+   and every slot is written exactly once per allocation. A filter result
+   must come on the port of its slot's parity, because each slot listens to
+   that filter port only. ``jl_rob`` takes a lane result for any slot. The
+   lane ports are not registered at the sender, so that a hit reaches the
+   output register in its decision cycle. ``rob_prb_head`` is the oldest
+   allocated slot (the next to release), used for age. ``rob_upd_pending``
+   has bit ``s`` set while slot ``s`` is allocated and its result has not
+   been written.
 
 Engine ports
    Each engine port is a request level with stable fields, held until the
@@ -585,8 +665,9 @@ Timing at the boundaries
    hop 0. An uncorrectable entry read by a lookup is presented with short
    valid 0 and an empty mask. The ``*_stat_*`` events of ``jl_req``,
    ``jl_bf`` and ``jl_prb`` are registered and may trail their event by up
-   to three cycles, and ``bf_stat_positives`` counts a lookup's positive
-   lengths when it is released.
+   to three cycles. ``bf_stat_positives`` counts a lookup's positive
+   lengths when it is released, and ``bf_stat_bypass`` (2 bits) the lookups
+   on the two ``jl_rob`` ports in the cycle.
 
 Error records and statistics
    ``*_err_valid`` with a 64-bit ``*_err_rec`` (word 1 in bits 63:32, word 0
@@ -658,7 +739,7 @@ tree, against the clock at a register of the unit.
      - why
    * - from registers
      - ``req_rob_*``, ``req_idx_*``, ``req_bf_*``, ``idx_bf_*``,
-       ``idx_req_*``, ``bf_prb_*``, ``bf_rob_*``, ``bf_req_*``,
+       ``idx_req_*``, ``bf_prb0_*``, ``bf_prb1_*``, ``bf_rob0_*``, ``bf_rob1_*``, ``bf_req_*``,
        ``prb_req_*``, ``rob_prb_*``, ``rob_req_*``, ``prb_upd_*``,
        ``rob_upd_*``, ``*_err_*``, ``*_stat_*``
      - 1,417
@@ -770,7 +851,12 @@ of the path through the unit.
      - 767
      - 393
    * - ``jl_req``
-     - ``idx_req_hold_req``, ``bf_req_replay_valid``
+     - ``csr_lkp_limit``
+     - ``s_lkp_tready``
+     - 767
+     - 358
+   * - ``jl_req``
+     - ``idx_req_hold_req``
      - ``s_lkp_tready``
      - 867
      - 211
@@ -800,20 +886,30 @@ of the path through the unit.
      - 867
      - 110
 
+The ``csr_lkp_limit`` row comes from a synthesis of ``jl_req`` alone with
+the constraint file, in which the ``csr_write_share`` path took 414 ps. The
+limit reaches the compare straight from a register of ``jl_csr``.
+
 The lookup enable crosses two units in one cycle. The engine's init flags
 leave ``jl_upd`` within 400 ps, pass ``jl_csr`` in 200 ps and ``jl_req`` in
 367 ps, and reach the register outside in its 250 ps, with 150 ps for each
 of the three hops, which is exactly the period.
 
-Two groups of paths do not fit their budget yet. ``jl_bf`` runs
+One group of paths does not fit its budget yet. ``jl_bf`` runs
 ``req_bf_*`` and ``idx_bf_*`` through about 1,360 ps of pack logic in its
 last layout (see "Latency and timing as built"), against the 1,267 ps that
 a registered sender leaves, and needs the register stage after the pack
-logic. In ``jl_upd`` the select of ``upd_prb_*`` drives about 110 muxes,
-and the unbuffered synthesis estimate of 674 ps is over its 400 ps. The
-estimates are on ideal clocks without wires and with high fan-out nets
-unbuffered, so they overstate such nets. The layouts of ``jl_rob``,
-``jl_csr``, ``jl_idx`` and ``jl_prb`` with these budgets are in the README.
+logic.
+
+The select of ``upd_prb_*`` in ``jl_upd`` drives about 110 muxes, and the
+synthesis estimate of 674 ps is over its 400 ps. The estimates are on ideal
+clocks without wires and with high fan-out nets unbuffered, so they
+overstate such nets. In the layout of ``jl_upd`` the state decode and the
+buffer tree behind it take 366 ps, and the port meets its budget by 24 ps.
+``jl_prb`` meets its side of the pair by 23 ps, on the check-bit encode and
+the steering of the write word to the bank RAMs. The layouts of ``jl_rob``,
+``jl_csr``, ``jl_idx``, ``jl_prb`` and ``jl_upd`` with these budgets are in
+the README.
 
 The full-size synthesis (``make synth``) sees the joined paths whole, on
 ideal clocks without wires or buffering, and ``between.rpt`` gives the worst
@@ -832,8 +928,12 @@ Filter stage
 
 The filter stage (``jl_bf``) takes one lookup a cycle from the front end
 and hands it on, in arrival order, to ``jl_prb`` with its positive lengths
-or to ``jl_rob`` when it has none. It is built from seven parts, one module
-each.
+or to ``jl_rob`` when it has none, up to two lookups a cycle. Every queried length of a lookup, up to
+all 48, becomes one query, and the queries of all lookups form one stream
+that is cut into 32 lanes. A lookup therefore costs its query count over
+32 issue slots and never more, whatever the number of its lengths, and no
+lookup goes back through ``jl_req``. The stage is built from seven parts,
+one module each.
 
 .. list-table::
    :header-rows: 1
@@ -843,68 +943,244 @@ each.
      - contents
    * - pack
      - ``jl_bf_pack``, ``jl_bf_rank``
-     - length ranks, slot selection, the identical-lookup check,
-       probe-work return at the mask
-   * - input buffer
-     - ``jl_bf_buf``
-     - 8 packed lookups, in order
+     - length ranks, lane select, the pack register, the identical-lookup
+       check, entry allocation, credit returns at the mask
+   * - lanes
+     - ``jl_bf_lanes``
+     - 32 lane queues of ``BF_LANE_ROWS`` (16) queries, the oldest query,
+       query credit returns
    * - issue
      - ``jl_bf_issue``
-     - the window, the spill register, bank grants, 64 staging ports, bank
+     - same-bank order of the lane heads, two ports a bank, staging, bank
        room
    * - bank (x32)
      - ``jl_bf_bank``
-     - 4-entry queue, read pick and coalescing, held word, one tester, one
-       answer port; the RAM beside it
+     - ``BF_QDEPTH`` (6) entry queue, read pick and coalescing, held word,
+       one tester, one answer port; the RAM beside it
    * - reassembly
      - ``jl_bf_reasm``
-     - 16 entries with slot state, release, probe-work return at release
+     - 64 entries of sixteen slots, lookup records, in-order release of up
+       to two lookups a cycle, two positive-length stages, credit returns at
+       release
    * - parity
      - ``jl_bf_perr``
      - error log, dropped-record count, repair reports
    * - top
      - ``jl_bf``
-     - replay queue and pass register, engine writes and initialisation,
-       statistics, buffer and probe-work credits
+     - engine writes and initialisation, statistics, credit sums
+
+Query stream
+~~~~~~~~~~~~
+
+Queries are numbered in arrival order, and the queries of one lookup go
+longest length first. Query ``n`` of the stream belongs to lane
+``n mod 32``. A lookup whose first query is number ``w`` and which queries
+``k`` lengths puts its query of rank ``r`` (the number of its queried lengths
+longer than this one) into lane ``(w + r) mod 32``. A lookup with 48
+lengths thus fills lanes ``w`` to ``w + 31`` once and sixteen of them a
+second time, and the next lookup starts in the lane after its last query.
+For example, a lookup with 12 queries at ``w = 26`` takes lanes 26 to 31 and
+0 to 5, and the next lookup starts at lane 6.
+
+Each lane is a queue of ``BF_LANE_ROWS`` queries in stream order, and each
+lane issues its head on its own as soon as the head's bank takes it. So a
+query that waits for a busy bank holds back only the later queries of its
+own lane, and the other 31 lanes go on.
 
 Packing
 ~~~~~~~
 
 A lookup arrives (cycle t, ``idx_bf_valid``) with the 48 hashes from
 ``jl_req`` and the mask from ``jl_idx``. The queried lengths are the mask
-bits that belong to the family (the low 16 for IPv4), none when the entry
-is uncorrectable. ``jl_bf_rank`` gives every queried length its rank, the
-number of queried lengths above it, counted in six groups of eight and
-summed over the groups above. ``jl_bf_pack`` puts the hash (53 bits: bank,
-word, six bit positions) of rank j into slot j, for ranks 0 to 15. Rank r
-belongs to reassembly entry r / 8 of the lookup, slot r mod 8.
+bits that belong to the family (the low 16 for IPv4), or none when the
+entry is uncorrectable. A follower (see "Identical lookups") keeps its
+queried lengths in its record and for its probe-work credits, but issues no
+query, so its ``k`` in the stream is 0.
+The lane of each length is its rank plus ``w``, modulo 32, and ranks 32 to
+47 are the second query of their lane. Rather than have every lane pick its
+query from the 48 hashes, the pack moves the hashes into rank order and
+then turns them by ``w``. A length's gap is the number of lengths above it
+that are not queried, and its rank is its place in the list of 48, counted
+from the longest, less its gap. The hashes move down by their gaps in two
+steps. Within each group of eight lengths the queried ones move down by
+their gap inside the group, a count over at most seven lengths. Then
+each group moves down as one block by the number of lengths not queried in
+the groups above it, which ``jl_bf_rank`` gives with the total ``k``. Each
+step takes two bits of the gap a stage, lowest first, and because the gaps
+never fall from one length to the next shorter one, no two hashes
+meet at a stage. An IPv4 lookup counts the 32 IPv6 lengths as not queried. For
+example, an IPv6 lookup that queries lengths 64, 61 and 40 moves 61 down by
+two places and 40 down by 22, so they take ranks 0, 1 and 2. The turn by
+``w`` then places ranks 0 to 31 as the first queries of the lanes and ranks
+32 to 47 as the second queries. It is controlled by a register, so only its
+mux depth follows the compaction.
 
-The packed record is the context (slot, family, prefix, short match,
-uncorrectable: 99 bits), the queried-length mask (48), the slot hashes
-(16 x 53), sixteen slot-valid bits, the follower bit, the number of
-reassembly entries (span, 1 to 6) and the number of queried lengths, 1,021
-bits in all. It goes straight into the window when the window takes a
-lookup in that cycle and the buffer is empty, and into the buffer
-otherwise. ``jl_bf_pack`` also returns ``reserved - popcount(mask)``
-probe-work credits one cycle later.
+The pack register takes, at the end of cycle t, for every lane up to two
+queries (bank, word, bit positions, and the reassembly tag), and the
+lookup's record for reassembly: context (slot, family, prefix, short match,
+uncorrectable: 99 bits), queried mask (48), follower bit, first entry, span,
+``k`` and the six group counts of the queried mask. The register splits the
+path from the input ports through the counts, the compaction and the turn
+from the lane queues and reassembly, at a cycle of latency. Also in cycle
+t, ``w`` advances by ``k`` and the entry pointer by the span, both from
+registers, so the pack logic is the only deep path of the cycle.
 
-Sixteen slots cover every IPv4 lookup and the thirteen IPv6 lengths above
-/16 of the performance tests' route mix. With eight slots, 13% of the
-lookups of ``t_perf_lookup`` (reduced size) needed a further pass, which
-held the rate at 0.78.
+A query's tag is its reassembly entry and slot, 10 bits: rank ``r`` of a
+lookup whose first entry is ``e`` goes to entry ``e + r / 16``, slot
+``r mod 16``. The span is ``ceil(k / 16)``, and 1 for a lookup with no
+query, which still needs its record. An IPv4 lookup always takes one entry
+and an IPv6 lookup at most three.
 
-Further passes. Every queried length is tested. When the window takes a
-lookup with more than sixteen queried lengths, its prefix, family, mask,
-first reassembly entry and span go into a two-entry replay queue (the
-window does not take such a lookup while the queue is full). The queue head
-asks ``jl_req`` for the hashes of pass 2, and four cycles later the
-returning hashes go through the same pack logic with ranks 16 to 23
-selected into slots 0 to 7. These slots wait in the pass register, which
-the window takes ahead of the buffer, and the next pass is asked for once
-the window has taken it. A pass costs one refused intake cycle and about
-six cycles, so a lookup with n > 16 queried lengths is released about
-``6 * (ceil(n/8) - 2)`` cycles later than one with sixteen, and a run of
-such lookups goes at about one lookup in that many cycles.
+Credits
+~~~~~~~
+
+The front end never stalls, so ``jl_bf`` must always have room for what
+arrives. ``jl_req`` keeps two pools besides the probe-work credits:
+
+* query credits, ``32 x BF_LANE_ROWS`` (512), for places in the lanes;
+* entry credits, 64, for reassembly entries.
+
+A lookup is accepted only when at least 48 query credits and 3 entry
+credits are free, whatever its family, so the check is a compare of two
+registers. It then reserves 16 and 1 (IPv4) or 48 and 3 (IPv6).
+
+The surplus (reserved queries less the lookup's issued queries, reserved
+entries less its span) is counted in the arrival cycle from the mask, and
+``jl_bf`` registers it, summed with the credits freed in the lanes and by
+release, into ``bf_req_qcredit_ret`` (9 bits) and ``bf_req_ecredit_ret``
+(4 bits). ``jl_req`` adds the returns into its pool registers in the next
+cycle and compares the pools with 48 and 3 directly, so a lookup accepted
+in cycle a holds its whole reservation for six cycles (a to a+5) and its
+surplus is free again for an acceptance in a+6. Every register stage on
+this loop costs the mean reservation, about 26 query credits at one lookup
+a cycle with 30% IPv6.
+
+Query credits come back in stream order, when the oldest query of the
+stream has issued. ``jl_bf_lanes`` keeps the position of every lane's head,
+and the oldest query is the lowest of them (the write position when every
+lane is empty). A credit returns when that position moves past a query.
+The lanes compute the oldest position from their registered counts in the
+cycle after a pop, and the return goes straight into ``jl_bf``'s output
+register, so a lane place is free for an acceptance three cycles after its
+query issued.
+Because every query of the lanes then lies between the oldest one and the
+write position, no lane ever holds more than ``BF_LANE_ROWS`` queries,
+whatever the other lanes do. Returning a credit when a query issues would
+not be safe: a lane stuck behind a busy bank could be handed more queries
+than it holds, while the count over all lanes stayed within the pool.
+
+Lanes
+~~~~~
+
+Each lane takes up to two queries a cycle from the pack register, in
+stream order, and offers its head to the issue stage. An empty lane offers
+its pack register query directly, so a query can issue in the cycle after
+it was packed. The lanes also compute the oldest position, from their head
+positions, registered, and the credit return from its advance.
+
+Issue
+~~~~~
+
+Each bank has two ports, one for the even lanes and one for the odd lanes.
+The issue stage orders the lane heads from the lane of the oldest position
+upward, wrapping at 31, and port ``p`` of bank ``b`` takes the first head
+in that order among the lanes of parity ``p`` that go to bank ``b``. Both
+ports issue when the bank has room for two. With room for one, only the
+port whose head comes first in the order issues. A head that issues is
+popped by its lane. Each port is an AND-OR over 16 lanes, and the 64 ports
+are registered (staging, ``BF_WORD_AW + 36 + 10`` bits each). The oldest
+query of the stream comes first at its bank, so it issues as soon as its
+bank has room, and the oldest position, and with it the query credits,
+always moves on. The oldest position is registered, so after it moves the
+order starts from the old lane for one cycle, and the new oldest query
+comes first a cycle later.
+
+A bank's two ports serve fixed halves of the lanes, so a bank whose two
+heads are both in even lanes takes one of them a cycle. The cycle model
+shows a loss of 0.002 lookups a cycle from this against two ports open to
+every lane (0.9947 against 0.9949 with fourteen lane rows), and it halves
+the select.
+
+The stage keeps a room count per bank (0 to ``BF_QDEPTH``), less the
+queries issued and plus the entry the bank freed, which reaches it one
+cycle late. Because the count also holds the staged queries and that late
+entry, a bank queue is never offered more than it can hold, and the
+checker asserts that it never holds more than ``BF_QDEPTH``.
+
+Bank
+~~~~
+
+Each bank holds up to ``BF_QDEPTH`` queries, each in a state: waiting or
+read. In a cycle in which the bank may read, the oldest waiting query (an
+incoming one when none waits) gives the word, and every waiting or incoming
+query for that word becomes read. The RAM is addressed straight from this
+pick, so a query that finds its bank idle is read in the cycle it arrives.
+The read word (65 bits with parity) is tested in the next cycle and also
+kept in the bank's held-word register. Each cycle the bank answers its
+lowest-numbered read query, by selecting the six bits of the word (RAM
+output in the first cycle of a group, held word after) and ANDing them; a
+bad parity makes the answer positive. An answer is (valid, positive, tag),
+registered at the bank, and its entry is freed. The bank may read when at
+most one read query remains to be answered, so a new word reaches the
+tester only after the previous group is done. A bank answers one query a
+cycle, which matches the one word it reads a cycle, and coalescing saves
+reads and RAM power rather than answer slots.
+
+An engine write takes the RAM in a cycle in which the bank does not read,
+or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
+writes every word of every bank and blocks reads while it runs. A write
+never changes a group that has been read, because its answers come from
+the held word.
+
+Reassembly
+~~~~~~~~~~
+
+Reassembly is a ring of 64 entries of sixteen slots in arrival order. A
+lookup takes ``span`` adjacent entries, allocated in the pack register
+cycle, and its first entry holds the lookup's record. Every entry holds a
+pending and a positive bit per slot, and the pending bits of the lookup's
+``k`` slots are set at allocation. The 32 answer ports clear pending bits
+and set positive bits through a decode of their tags. A lookup is complete
+when none of its entries has a pending slot, counting this cycle's answers,
+so a lookup can leave in the cycle its last answer arrives.
+
+Release. Arrival is one lookup a cycle, so release must be able to run
+faster, or every cycle in which the head waits for an answer would be lost
+for good and the backlog would grow to whatever the credits allow, which is
+latency. Reassembly therefore releases the head and the lookup after it in
+the same cycle when both are complete. Their reorder slots are consecutive,
+so one is even and one odd. ``jl_prb`` takes a lookup on each lane's own
+port (``bf_prb0_*`` for even slots, ``bf_prb1_*`` for odd ones), and
+``jl_rob`` takes lookups with no positive length on two ports split the
+same way (``bf_rob0_*`` and ``bf_rob1_*``). Each lookup therefore has its
+own port whatever the other one does, and the pair leaves whenever both are
+complete. Every entry is judged
+as if it were the head (complete, any positive slot, and the same for the
+lookup that starts after its span), so the release, the ports and the pair
+are single-bit selects by the head pointer, and both possible next head
+pointers are summed before the pair is known.
+
+A lookup with no positive slot goes to ``jl_rob`` from the release
+register. A lookup with a positive slot takes one more stage: the release
+register holds its positive slots in rank order (three entries of
+sixteen), and the positive-length stage of its port computes the ranks of
+its queried mask again and sets bit ``i`` of ``bf_prb*_pos`` when length
+``17 + i`` is queried and the slot of its rank is positive. Storing the
+ranks of every lookup instead would cost 288 bits an entry. A follower takes
+the positive lengths of the lookup released just before it, which is its
+leader, and goes to the other probe port or, with its leader, to
+``jl_rob``; when the leader is released in the same cycle or is still in
+its positive-length stage, the follower takes the value that stage
+produces. The release register cycle returns ``popcount(mask) -
+popcount(positive slots)`` probe-work credits for each lookup sent to
+``jl_prb`` and ``popcount(mask)`` for one sent to ``jl_rob`` (a follower
+uses its leader's positives), and the span of each released lookup as entry
+credits. With two releases and an arrival a cycle can return up to 144
+probe-work credits, more than ``bf_req_pcredit_ret`` carries (127), and the
+excess goes out in later cycles from a carry register wide enough for the
+whole pool. The release ports carry different slots
+in a cycle, and ``jl_rob`` stores each result by slot, so a lookup sent to
+``jl_rob`` may arrive a cycle before an older one sent to ``jl_prb``.
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -931,7 +1207,8 @@ queried mask and marks the lookup a follower when the masks are equal and
 non-zero and ``same`` covers every queried length. A follower issues no
 query, has no pending slot, and when it reaches the head of reassembly it
 is released with the positive set of the lookup released just before it,
-which is its leader. Followers chain: in a stream of identical lookups only
+which is its leader. The quiet flag and the previous queried mask reset to
+zero, so the first lookup after a reset never follows. Followers chain: in a stream of identical lookups only
 the first issues queries. The query statistic counts a follower's lengths
 as queries, answered by its leader's reads. Followers borrow filter
 answers only, and every lookup of the stream still probes the hash table.
@@ -954,110 +1231,168 @@ command. The rule is conservative: an index walk or a bucket write keeps
 the next lookup of a stream from borrowing even when it touches another
 /16 or bucket, and the stream then issues queries for one lookup.
 
-Issue
-~~~~~
+Sizing
+~~~~~~
 
-The window holds one lookup (or one further pass) with its slots and a
-pending bit per slot. A slot's rank in its bank is the number of pending
-slots below it that go to the same bank, plus one when the spill register
-holds a slot of that bank. In each cycle a slot issues when its rank is 0
-and its bank has room for one, or its rank is 1 and its bank has room for
-two. Port ``p`` of bank ``b`` is driven by the spill (port 0) or the slot
-of bank ``b`` and rank ``p``, an AND-OR over seventeen sources, and the
-port is registered (staging, 2 x 32 ports of ``BF_WORD_AW + 36 + 7`` bits:
-word, bit positions, reassembly entry and slot).
+The slot count, ring, lane depth and bank queues are sized from the rates
+that the stage must carry, measured in ``dv/unit/bf`` at the full word
+count: a stream drawn from the measured distribution of queried lengths of
+the public-shaped route table at 0.99 lookups a cycle or better, a run of
+32-length lookups at 0.5 or better and a run of 48-length lookups at 0.33
+or better.
 
-The window takes the next lookup in the same cycle when no slot is left,
-or when one slot is left and the spill register is free or issues in that
-cycle; the leftover slot then moves to the spill register. A lookup
-therefore stays a second cycle only when two or more slots are left over.
-With k queried lengths spread uniformly over 32 banks, some bank gets
-three or more with probability 0.0093 (k = 5), 0.0182 (k = 6), 0.0310
-(k = 7) and 0.0484 (k = 8), which would cap a one-lookup window without a
-spill at 0.991 to 0.954 lookups a cycle. With the spill the window stalls
-only when two slots are left over (four in one bank, two triples, or a
-pair in the bank of the spill's slot), about 0.2% of lookups at k = 8 and
-0.02% at k = 5. A full bank or a full reassembly holds the window. The
-buffer then fills, and ``jl_req`` stops when its eight credits are gone.
+Slots. The stream carries the mean query count a cycle. On the
+public-shaped table that mean is about 10 to 20 (IPv4 lookups about 6 to
+11, IPv6 about 20 to 40), and the rate a cycle is at most the slot count
+over the mean. Sixteen slots give at most 0.8 on the densest spread, and 32
+give 1.6 to 3, so 32 slots leave room for bank conflicts.
 
-The issue stage keeps a room count per bank (0 to 4), less the queries
-issued and plus the entry the bank freed, which reaches it one cycle late.
-Because the count also holds the staged queries and that late entry, the
-queue itself never holds more than three queries (the checker asserts it).
-A fourth would need two cycles in a row without a read, and an engine write
-only takes the RAM in a cycle without a read or once after its wait runs
-out. The fourth entry is therefore never occupied, and "queue full" means a
-room count of 0 as the issue side sees it.
+Banks. Each bank answers one query a cycle. At a mean of ``m`` queries per
+lookup and one lookup a cycle, each bank gets ``m / 32`` queries a cycle:
+0.3 to 0.6 on the mixed stream, and 0.5 for runs of 32-length lookups at
+0.5 or 48-length lookups at 0.33. A 48-length run can reach at most 0.67,
+where every bank is busy every cycle. In one cycle the 32 lane heads, spread
+over 32 banks, put three or more queries on 8% of the banks (Poisson with
+mean 1). With each port taking one head of its half of the lanes, each port
+sees a mean of 0.5 heads, and about 6.8 of 32 heads a cycle are turned away
+on average. A turned-away head only waits in its lane, so the banks take
+about 25 queries a cycle, still well above the mean.
 
-Bank
-~~~~
+Lanes and ring. The lanes hold the query credits, and every accepted
+lookup holds its whole reservation until its surplus returns, six cycles
+(see "Credits"). At one lookup a cycle with 30% IPv6 that is about 6 x
+(0.7 x 16 + 0.3 x 48) = 154 credits, and an all-IPv6 stream needs 6 x 48 =
+288. Little's law adds the queries that wait in the lanes and banks: the
+mean count times their wait, which grows quickly as the banks' load nears
+one query a cycle. The ring holds, by the same law, one to three entries a
+lookup for the same 7 cycles of reservation plus the lookup's time in the
+stage, about 10 cycles.
 
-Each bank holds up to 4 queries, each in a state: waiting or read. In a
-cycle in which the bank may read, the oldest waiting query (an incoming
-one when none waits) gives the word, and every waiting or incoming query
-for that word becomes read. The RAM is addressed straight from this pick,
-so a query that finds its bank idle is read in the cycle it arrives. The
-read word (65 bits with parity) is tested in the next cycle and also kept
-in the bank's held-word register. Each cycle the bank answers its
-lowest-numbered read query, by selecting the six bits of the word (RAM
-output in the first cycle of a group, held word after) and ANDing them; a
-bad parity makes the answer positive. An answer is (valid, positive,
-reassembly entry, slot), registered at the bank, and its entry is freed.
-The bank may read when at most one read query remains to be answered, so a
-new word reaches the tester only after the previous group is done. A group
-of g queries therefore takes g cycles. A bank answers one query a cycle,
-which matches the one word it reads a cycle, and coalescing saves reads
-and RAM power rather than answer slots.
+Release. Arrival is one lookup a cycle, so a release that runs at one
+lookup a cycle keeps every cycle in which the head is incomplete as backlog
+for good, and the backlog grows until the credits stop intake. The lookups
+then wait in the stage for as many cycles as the credits allow, which a
+median of 24 cycles for the whole block cannot take. Releasing up to two a
+cycle lets the backlog drain after each such cycle.
 
-An engine write takes the RAM in a cycle in which the bank does not read,
-or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
-writes every word of every bank and blocks reads while it runs. A write
-never changes a group that has been read, because its answers come from
-the held word.
+The route generator's public-shaped table gives a mean of 18.3 queried
+lengths per lookup, with 12% of lookups at none and 13% at 46
+(``dv/tests/cases/queried_lengths_public.txt``), so each bank gets 0.57
+queries a cycle at one lookup a cycle. A cycle model of this design
+(queues, ports, room lag, release, both credit pools, the front end's four
+cycles and the register stages of the credit returns) was run before the
+RTL on that distribution, with these results (lookups per cycle, and the
+model's median cycles from acceptance to release, which leaves out the
+release register and positive-length stage). The first three rows return
+lane credits without delay, the others with the three cycles of the RTL.
 
-Reassembly
-~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
 
-Reassembly is a ring of 16 entries in arrival order. A lookup takes one
-entry per eight queried lengths (at least one), all allocated when the
-window takes it, so its entries are adjacent and a further pass finds its
-entry waiting. The first entry holds the context, the queried-length mask,
-the follower bit, the span and the number of queried lengths. Every entry
-holds a pending and a positive bit per slot, set for its slots at
-allocation. The 32 answer ports set and clear these bits through a decode
-of their 7-bit tag (entry, slot). The head lookup is released when none of
-its entries has a pending slot, counting this cycle's answers, so a lookup
-leaves in the cycle its last answer arrives. The positive bit of each
-queried length is the slot bit at its rank, or for a follower the positive
-set of the lookup released before. The release registers drive
-``bf_prb_*`` or ``bf_rob_*``.
+   * - release a cycle, queue, lane rows, entries x slots, ports
+     - public-shaped
+     - median
+     - 32-length run
+     - 48-length run
+   * - 1, 6, 10, 64 x 8, any lane
+     - 0.962
+     - 16
+     - 0.68
+     - 0.46
+   * - 1, 6, 16, 128 x 8, any lane
+     - 0.998
+     - 23
+     - 0.70
+     - 0.48
+   * - 2, 6, 16, 128 x 8, any lane
+     - 0.999
+     - 13
+     - 0.70
+     - 0.48
+   * - 2, 6, 14, 64 x 16, lane parity
+     - 0.990
+     - 13
+     - 0.68
+     - 0.46
+   * - 2, 6, 16, 64 x 16, lane parity
+     - 0.996
+     - 13
+     - 0.68
+     - 0.46
+   * - 2, 6, 18, 64 x 16, lane parity
+     - 0.998
+     - 14
+     - 0.69
+     - 0.46
+   * - 2, 8, 14, 64 x 16, lane parity
+     - 0.996
+     - 13
+     - 0.72
+     - 0.48
 
-The head select is kept short. The ranks are counted from the mask over
-the two cycles after allocation and kept with the entry (48 ranks of 6 bits
-an entry), where they used to be counted from the head's mask at release.
-A lookup allocated in cycle t has its ranks written by the end of t+2 and
-receives its first answer in t+4, and the checker asserts that no lookup
-goes to ``jl_prb`` before its ranks are written. Every entry is also judged
-as if it were the head: whether its lookup is complete, whether it has a
-positive slot, and whether the lookup after it can be paired, from its own
-span and the entries that follow it. The release, the choice of port and
-the pairing are then single-bit selects by the head pointer, and both
-possible next head pointers are summed before the pairing is known.
-Whether the head goes to ``jl_prb`` does not wait for the ranks, because
-only slots of a queried length are ever answered, so any positive slot of
-the lookup's entries is enough.
+A release of one lookup a cycle needs large pools for the rate and then
+pays ten cycles of median latency for them. With two a cycle, sixteen
+slots an entry halve the record storage of the ring at no cost in rate.
+The lanes and bank queues hold every waiting query, at about 3.5 cells a
+stored bit in the lanes and 8 in the bank queues, so their sizes trade
+rate against the cell cap. We take two ports a bank by lane parity,
+six-entry queues, sixteen lane rows and 64 entries of sixteen slots.
 
-Release runs at one lookup a cycle, the arrival rate, so a delay of one
-lookup (two words in one bank, a spilled slot) would otherwise stay in the
-pipeline for every lookup behind it. When the head goes to ``jl_prb`` and
-the next lookup has a single entry, is not a follower, has all its answers
-and no positive slot, the next lookup goes to ``jl_rob`` in the same cycle.
-The two ports then carry different slots, and the probe result is the
-older one. A later pipeline stage returns ``popcount(mask) -
-popcount(positive)`` probe-work credits for a lookup to ``jl_prb`` and
-``popcount(mask)`` for one to ``jl_rob``, and counts the positives. A cycle
-can return more credits than ``bf_req_pcredit_ret`` carries (127); the
-excess goes out in the next cycle.
+Latency
+~~~~~~~
+
+An unloaded lookup takes 6 cycles from ``idx_bf_valid`` to
+``bf_prb0_valid`` or ``bf_prb1_valid`` when no two of its queried words share a bank, and one
+more cycle for each further query in one bank. A lookup whose queries all
+test negative reaches ``bf_rob0_valid`` or ``bf_rob1_valid`` in 5, and one with no query in 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - ranks, lane select, pack register
+   * - t+1
+     - lane heads, same-bank order, staging register
+   * - t+2
+     - bank pick, RAM read
+   * - t+3
+     - test, answer register
+   * - t+4
+     - reassembly update and release, release register (``bf_rob0_*``, ``bf_rob1_*`` out
+       of it at t+5)
+   * - t+5
+     - positive lengths, output register
+   * - t+6
+     - ``bf_prb0_valid`` or ``bf_prb1_valid``
+
+Against the previous design a lookup that probes pays one cycle, for the
+positive-length stage, and the pack register costs nothing, because it
+takes the place of the old window register.
+
+Full queues
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - when full
+   * - lanes (32 x 16)
+     - never overflow: ``jl_req`` admits a lookup only with 48 free query
+       credits
+   * - reassembly (64 entries)
+     - never overflows: ``jl_req`` admits a lookup only with 3 free entry
+       credits
+   * - bank queue (6)
+     - the lane head waits
+   * - answers (1 a bank)
+     - the bank does not read until at most one answer remains
+   * - repair report (1 a bank, queue of 4)
+     - the word is reported again at its next read
+   * - error log (1 a cycle)
+     - further errors of the cycle counted in ``bf_err_drops``
 
 Parity
 ~~~~~~
@@ -1079,77 +1414,19 @@ queued at a later read. A word that is never read again is never repaired,
 and no lookup uses it. The queue itself never drops. A word can be queued
 twice, and the engine then rewrites it twice from the same counters.
 
-Latency
-~~~~~~~
-
-An unloaded lookup takes 5 cycles from ``idx_bf_valid`` to
-``bf_prb_valid`` when no two of its queried words share a bank, and one
-more cycle for each further query in one bank, because a bank reads one
-word and answers one query a cycle. A lookup with no query reaches
-``bf_rob_valid`` in 2. Further passes add about six cycles each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cycle
-     - step
-   * - t
-     - pack, into the window (register)
-   * - t+1
-     - grant and select, staging register
-   * - t+2
-     - bank pick, RAM read
-   * - t+3
-     - test, answer register
-   * - t+4
-     - reassembly update and release, output register
-   * - t+5
-     - ``bf_prb_valid``
-
-At one lookup offered a cycle the delays above are not all drained between
-lookups, so a loaded lookup spends a few cycles more in the stage than an
-unloaded one. With the probe loop of the next section, ``t_perf_lookup``
-gives a median lookup latency of 21 cycles and a 99.9th percentile of 25 at
-full size (``make perf``), against targets of 24 and 64.
-
-Full queues
-~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - queue
-     - when full
-   * - input buffer (8)
-     - never overflows: ``jl_req`` admits a lookup only with a credit
-   * - window (1) and spill (1)
-     - the next lookup waits in the buffer
-   * - bank queue (4)
-     - the slot waits in the window
-   * - answers (1 a bank)
-     - the bank does not read until at most one answer remains
-   * - reassembly (16)
-     - the window does not take a lookup whose span does not fit
-   * - replay queue (2)
-     - the window does not take a lookup with more than sixteen lengths
-   * - repair report (1 a bank, queue of 4)
-     - the word is reported again at its next read
-   * - error log (1 a cycle)
-     - further errors of the cycle counted in ``bf_err_drops``
-
 Cell budget
 ~~~~~~~~~~~
 
-The filter stage must stay under 200,000 cells at full size (``BF_WORD_AW``
-12). The budget below was set before the RTL, for eight slots and 8-entry
-banks with two answers a cycle, with the input buffer share raised after
-review. That design synthesized to 215,745 cells, and with eight slots
-``t_perf_lookup`` ran at 0.78 lookups a cycle. Sixteen slots fixed the rate
-and grew pack, buffer and issue; 4-entry banks answering one query a cycle
-paid for it. The measured column is the synthesis of jl_bf alone at full
-size (``tools/synth.tcl`` with ``SYNTH_TOP=jl_bf`` and the parts kept as
-units, the SDC without its ``current_design`` line). The top line counts the
-128 RAM macro instances of the 32 banks.
+The filter stage must stay at 350,000 cells or fewer at full size
+(``BF_WORD_AW`` 12). The shares below were set before the RTL, from the
+measured cost of the previous design's parts (its input buffer took 3.7
+cells a stored bit, a four-entry bank 1,840 cells, a 48-way select of 53
+bits about 1,560 cells). The measured column is the synthesis of ``jl_bf``
+alone at full size with the parts kept as units (``tools/synth.tcl`` with
+``SYNTH_TOP=jl_bf`` and the parts in ``SYNTH_UNITS``). The stage misses its
+cap, most of all in reassembly, where the answer decode onto 1,024 slots,
+the records and the head judged at every entry came to twice the share,
+and in the lanes, at 3.9 cells a stored bit.
 
 .. list-table::
    :header-rows: 1
@@ -1159,49 +1436,38 @@ units, the SDC without its ``current_design`` line). The top line counts the
      - measured (cells)
      - main cost
    * - pack
-     - 17,000
-     - 24,949
-     - 16 slots x 53 bits, 48-way select; length ranks
-   * - input buffer
-     - 12,000
-     - 29,905
-     - 8 x 1,021 bits and the head select
+     - 65,000
+     - 44,774
+     - ranks, compaction of the hashes into rank order and the turn by w,
+       pack register of 64 queries and the record
+   * - lanes
+     - 105,000
+     - 125,964
+     - 32 x 16 x 63 bits, two writes and one read a lane, oldest position
    * - issue
-     - 28,000
-     - 39,352
-     - 64 ports x 17 sources x 55 bits, staging, window, spill
+     - 40,000
+     - 49,687
+     - order of 32 heads, 64 ports x 16 sources x 58 bits, staging
    * - banks (32)
-     - 90,000
-     - 58,901
-     - about 1,840 a bank: queue 4 x 55 bits, age order, word compare,
-       held word, one tester of six 64-way selects
+     - 75,000
+     - 78,500
+     - about 2,450 a bank: six-entry queue, age order, word compare, held
+       word, one tester
    * - reassembly
-     - 30,000
-     - 27,734
-     - 32 answer ports decoded onto 16 x 8 slots, 16 x 172 bits of state,
-       release ranks, the paired release
-   * - parity
-     - 10,000 (with top)
-     - 2,637
-     - parity log and reports
-   * - top
-     -
-     - 5,447
-     - replay queue and pass register, engine ports, statistics, 128 RAM
-       macros
+     - 55,000
+     - 120,347
+     - 64 x 16 slots, 32 answer ports decoded onto 1,024 slots, 64 lookup
+       records, release of two, two positive-length stages
+   * - parity and top
+     - 10,000
+     - 5,697
+     - parity log and reports, credit sums, statistics, engine ports, 128
+       RAM macros
    * - total
-     - 187,000
-     - 188,925
+     - 350,000
+     - 425,070
      -
 
-The same synthesis with the hierarchy flattened (``SYNTH_UNITS`` empty)
-gives 179,651 cells. Its worst setup slack is -586 ps, on the path from
-the ``req_bf_replay`` and hash inputs through the rank count and slot
-select into the window and buffer registers, with the 500 ps input delay
-that the SDC then gave every port. In ``jl_top`` these inputs come from registers in
-``jl_req`` and ``jl_idx``, but the pack path is still the stage's timing
-risk. The banks meet the clock (worst slack +46 ps, RAM output to the
-answer register).
 
 Update engine
 -------------
@@ -1469,13 +1735,14 @@ Bound from detection to repair
 Latency and timing as built
 ---------------------------
 
-An unloaded lookup with one probe takes 14 cycles from acceptance to
+An unloaded lookup with one probe takes 15 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
 lookup adds 3 cycles. A lookup with no positive length spends one cycle in
-``jl_rob`` after ``bf_rob_valid`` and takes 10 cycles, or 7 when its index
-entry has no mask bit set. ``t_latency`` (``make test``) measured 14, 17 and
-20 cycles for one, two and three probes and 7 and 10 cycles without a probe,
-for both families. The probe and release rows are also checked cycle by
+``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 10
+cycles, or 7 when its index entry has no mask bit set. ``t_latency``
+(``make test``) measured 15, 18 and 21 cycles for one, two and three probes
+and 7 and 10 cycles without a probe, for both families. The previous filter
+stage took one cycle less for a lookup that probes. The probe and release rows are also checked cycle by
 cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
 
 .. list-table::
@@ -1485,10 +1752,11 @@ cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
      - cycles
    * - intake, slot, index read and ECC (filter hashes in parallel)
      - 4
-   * - filter packing, window, bank queue, filter read and test,
-       reassembly (an empty bank queue is read on arrival, and a lookup
-       leaves in the cycle its last answer arrives)
-     - 5
+   * - filter packing, lanes and issue, bank queue, filter read and
+       test, reassembly and the positive-length stage (an empty bank queue
+       is read on arrival, and a lookup leaves in the cycle its last answer
+       arrives)
+     - 6
    * - probe: key, hash, bank grant, read with raw compare and syndromes
        (cycle 0 to 3 of "Timing of one probe")
      - 4
@@ -1581,50 +1849,41 @@ worst slacks per unit at the slow corner.
      - worst slack (ps)
      - path
    * - ``jl_req``
-     - 23,251
-     - +151
+     - 22,551
+     - +221
      -
    * - ``jl_idx``
-     - 14,160
-     - +3
+     - 14,055
+     - +190
      -
    * - ``jl_bf``
-     - 192,540
-     - -241
-     - the engine's write data (``upd_bf_wr_data``) to the pins of every
-       bank RAM, an unbuffered net, and -211 ps from the replay flag of
-       ``jl_req`` to the reassembly
+     - 417,601
+     - -360
+     - the lane state (``ln_empty_q``) through the heads' order and the
+       issue decision to the bank room counts of the issue stage
    * - ``jl_prb``
-     - 147,061
-     - +59
+     - 149,379
+     - +84
      -
    * - ``jl_rob``
-     - 27,753
-     - +214
+     - 27,960
+     - +222
      -
    * - ``jl_upd``
-     - 61,180
-     - +126
+     - 60,947
+     - +38
      -
    * - ``jl_csr``
-     - 35,126
-     - +46
+     - 35,106
+     - +67
      -
 
-The cell counts include the RAM macros of the unit. The run before the
-port budgets (500 ps on every port) gave 502,886 cells, met the estimate by
-57 ps and missed in two units, ``jl_bf`` by 238 ps (the replay flag through
-the pack logic) and ``jl_upd`` by 94 ps (the issue count of the counter
-memory port to its read count). The layout of ``jl_upd`` met the clock at
-both corners. ``jl_bf`` does not: its inputs from ``jl_req`` and ``jl_idx``
-(the replay flag, the index answer) run through the length mux, the rank
-prefix counts, the rank compares and the hash select of ``jl_bf_pack`` and
-the bypass of ``jl_bf_buf`` in about 1,360 ps of cells after the port,
-against the 1,167 ps that the former port budget of 500 ps left. The layout
-misses by 251 ps at WC on 11,918 endpoints, and by 41 ps on a second group
-from the bank answer tags to the reassembly release registers. The fix is a
-register stage between the pack logic and the input buffer, which costs a
-cycle of latency and has not been made.
+This is the full-size ``make synth`` of the reworked filter stage: 727,604
+cells (132,491 registers), and the estimate with wires, clock tree and
+buffers meets the clock by 76 ps. The cell counts include the RAM macros of
+the unit. ``jl_bf`` is over its cap of 350,000 cells. Its pack path, which
+missed in the previous design's layout, ends at the pack register now. The
+strict miss of the issue stage's room counts has not been laid out.
 
 Resets and errors
 -----------------

@@ -260,6 +260,215 @@ and R11 are the faults of the earlier plan that led to the rework.
        in design.rst.
      - synthesis of jl_bf alone
 
+Review of the filter intake for many lengths
+--------------------------------------------
+
+A budget check of the filter intake against a route table shaped like a
+public one, with a cycle model that assumes route counts per /16 that fall
+with rank, gave rows R12 to R15 before the intake was redesigned. The new
+intake (one query stream over 32 lanes, query and entry credits) was then
+written into design.rst and read by a reviewer who had no part in it and saw
+only the requirements and that design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R12
+     - On a public-shaped table a lookup queries 10 to 20 lengths on
+       average, with two peaks (IPv4 about 6 to 11, IPv6 about 20 to 40).
+       Sixteen issue slots a cycle give at most 16 over that mean, 0.82 on
+       the densest spread, and a cycle model gives 0.70 to 0.78. A first
+       budget of "a stream averaging 12 at 0.99" did not describe that
+       table.
+     - high
+     - The rate budget is set on the new table's own measured distribution
+       of queried lengths, and the intake has 32 slots as one stream over
+       32 lanes.
+     - dv/unit/bf (stream drawn from the measured distribution);
+       t_perf_lookup on the public-shaped table (make perf)
+   * - R13
+     - The 16-entry reassembly ring holds one entry per eight lengths from
+       window to release, at least 5 cycles and about 9 for 48 queries over
+       32 banks. Two 48-length or four 32-length lookups fill it, so by
+       Little's law runs of long lookups are capped at 0.22 to 0.45 lookups
+       a cycle whatever the slot count.
+     - critical
+     - The ring has 64 entries, sized by Little's law in design.rst
+       ("Sizing"), and is counted in the cell shares.
+     - dv/unit/bf runs of 32- and 48-length lookups
+   * - R14
+     - A bank queue uses three entries and takes two queries a cycle. With
+       32 queries spread over 32 banks about 2.6 banks a cycle get three or
+       more, so 32 slots in lookup-sized windows give about 22 reads a
+       cycle: 0.68 lookups a cycle at 32 lengths. Four ports and 8-entry
+       queues would exceed a 250,000-cell cap.
+     - high
+     - A query that finds its bank full waits only in its own lane, so two
+       ports a bank carry about 29 queries a cycle. Queues have six entries.
+       The cap is 350,000 cells with per-part shares set before the RTL.
+     - dv/unit/bf rates; make synth per-part cell counts
+   * - R15
+     - The measured probe figure counts lookups matched from the index,
+       which need no probe, while the printed prediction is for lookups
+       matched above /16, so the two do not compare. On the new table
+       equation (3) with the measured false-positive rate of 0.0032 per
+       query gives 1.01 to 1.03 overall and 1.04 to 1.05 for IPv6 alone.
+     - medium
+     - The prediction is printed for the same quantity as the measurement,
+       over the measured mix of short and long matches, and per family for
+       lookups matched above /16. The figure is reported as measured.
+     - t_perf_lookup on both tables
+   * - S1
+     - The query credits of an IPv6 lookup stay reserved until its surplus is
+       counted. With the surplus taken from a register after the pack
+       register and another in ``jl_req``, the hold is 7 cycles, and a stream
+       of IPv6 lookups with 5 lengths is admitted at 6 in 7 cycles (0.857)
+       with 320 credits. On a 70/30 mix a model of the stated loop gave 0.978
+       to 0.988.
+     - high
+     - The surplus is counted in the arrival cycle and registered once in
+       ``jl_bf``, ``jl_req`` compares its pool registers directly (a hold
+       of six cycles), lane credits return three cycles after the pop, and
+       the lanes have sixteen rows (512 credits). The sizing table was rerun
+       with these delays on the public-shaped distribution.
+     - dv/unit/bf rates; t_perf_lookup on both tables
+   * - S2
+     - With the positive-length stage after release, a lookup to ``jl_prb``
+       and a younger one to ``jl_rob`` can return their probe-work credits in
+       the same later cycle together with an arrival's surplus, 143 in all,
+       past the 127 that ``bf_req_pcredit_ret`` carries, and credits are lost.
+     - high
+     - Both release returns are taken in the release register cycle, and the
+       excess over 127 waits in a carry register wide enough for the whole
+       pool. The checker asserts that the pool never exceeds its size.
+     - checker in every top-level test; dv/unit/bf credit balance
+   * - S3
+     - The design called a follower's queried lengths empty. The next lookup
+       of a stream then sees an empty previous mask and queries again, so
+       only every second lookup follows, and the probe-work return at
+       release (mask less positives) goes negative.
+     - high
+     - A follower keeps its queried lengths in its record and in the
+       previous-lookup register and uses them for its probe-work credits; it
+       only issues no query (``k`` of 0 in the stream).
+     - dv/unit/bf identical streams; checker credit pool assertion
+   * - S4
+     - Initialisation blocks filter reads for at least 4,096 cycles, and a
+       lookup in flight could then miss its 1,024-cycle bound or combine
+       the table before and after initialisation.
+     - medium
+     - None needed: the interface specification already holds intake and
+       waits for every accepted lookup before initialisation writes.
+     - t_reset, t_random_init
+   * - S5
+     - A release of one lookup a cycle turns every cycle in which the head
+       waits into backlog that only intake gaps drain. A model gave a
+       median of 24 to 25 cycles for the whole block, with no margin.
+     - medium
+     - Release of up to two lookups a cycle to the probe lanes' own ports
+       and ``jl_rob``; the model median from acceptance to release fell from
+       23 to 13 cycles.
+     - t_perf_lookup median on both tables
+   * - S6
+     - The issue and pack shares were smaller than the selects they list (64
+       ports x 32 sources x 57 bits needs about 62,000 cells).
+     - medium
+     - Bank ports serve fixed halves of the lanes (16 sources a port), and
+       the shares were set again. The measured counts are given beside them.
+     - make synth per-part cell counts
+   * - S7
+     - No reset value was stated for the follower state. A quiet flag that
+       leaves reset set, with an unreset previous prefix, can make the first
+       lookup after a reset a follower of a lost lookup.
+     - medium
+     - The quiet flag and the previous queried mask reset to zero, so the
+       first lookup after a reset never follows.
+     - dv/unit/bf reset in mid-run; t_reset_meet
+   * - S8
+     - The claim that a bank queue never holds more than ``BF_QDEPTH - 1``
+       fails when a forced engine write takes a read cycle of a saturated
+       bank.
+     - low
+     - The checker asserts at most ``BF_QDEPTH``.
+     - checker in every test
+
+The revised design (release of two lookups a cycle, bank ports by lane
+parity, sixteen slots an entry, the stated credit timing) was read again by
+another reviewer under the same rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - Two lookups with no positive length cannot leave in one cycle,
+       because ``jl_rob`` has one port for the filter stage. A stream of
+       such lookups (random IPv4 addresses under /16s of /24 routes, outside
+       every one of them) is released at one a cycle, and by the model's
+       one-release row its median would be about 25 cycles.
+     - high
+     - ``jl_rob`` takes two ports from the filter stage, split by slot
+       parity like the probe ports, so a pair leaves whatever its positive
+       lengths.
+     - dv/unit/rob; dv/unit/bf; t_perf_lookup
+   * - G2
+     - The ring had no valid bit and positive bits were never cleared: right
+       after reset an empty entry behind the head looks complete and could
+       be paired, and after a wrap a lookup could inherit an old positive
+       bit.
+     - medium
+     - Each lookup's first entry has a valid bit, set at allocation and
+       cleared at release, required for the head and the pair, and
+       allocation clears the positive bits of every entry it takes.
+     - dv/unit/bf; checker of jl_bf
+   * - G3
+     - The cell shares are smaller than the per-bit costs stated beside
+       them (lanes 112,896 at 3.5 cells a bit, bank queues 90,624 at 8),
+       which puts the stage near 375,000 cells.
+     - medium
+     - The measured counts of each part are given beside the shares, and a
+       miss of the cap is listed.
+     - make synth, per-part cell counts
+   * - G4
+     - Initialisation with lookups in flight blocks filter reads for 4,096
+       cycles or more.
+     - medium
+     - None needed: interface.rst holds intake and waits for every accepted
+       lookup before initialisation writes.
+     - t_reset, t_random_init
+   * - G5
+     - The positive-length stage recomputes 48 ranks and selects by them in
+       one cycle, which a first synthesis missed by 16 ps with 150 ps port
+       delays.
+     - low
+     - The record keeps the six group counts of its queried mask, so the
+       stage adds one count within a group of eight to a stored sum.
+     - make synth; layout of jl_bf
+   * - G6
+     - "Latency and timing as built" still gave the previous design's 14
+       cycles for one probe.
+     - low
+     - The section gives the new figures as measured by t_latency.
+     - t_latency
+   * - G7
+     - Sizing figures did not match the parity ports (6.8 heads turned away,
+       not 3.3), and the reservation hold was given as both six and seven
+       cycles.
+     - low
+     - Corrected in design.rst.
+     - none
+
 Port budgets between units
 --------------------------
 

@@ -417,6 +417,14 @@ either order.
      - RW
      - 0x00400000
      - byte address of the length counts, bits 7:0 read 0
+   * - 0x034
+     - LKP_LIMIT
+     - RW
+     - 24
+     - bits 7:0; the most lookups in flight (accepted and not yet
+       answered). A write of a value above 128 stores 128, and values below
+       8 act as 8. It may be changed at any time. A value below the number
+       in flight only holds intake until enough responses have left
    * - 0x040
      - SEED_ROW
      - RW
@@ -509,11 +517,12 @@ Statistics counters
    * - 0x128
      - cycles in which intake was held for the engine
    * - 0x12C
-     - cycles with a request waiting and no free reorder slot
+     - cycles with a request waiting and no free reorder slot or LKP_LIMIT
+       reached
    * - 0x130
      - cycles with a request waiting and too few probe-work credits
    * - 0x134
-     - cycles with a request waiting and the filter input buffer full
+     - cycles with a request waiting and too few filter credits
    * - 0x138
      - insert commands (commands are counted by opcode, whatever their
        status)
@@ -850,19 +859,48 @@ Performance
 -----------
 
 With lookups enabled, intake accepts one request per cycle in the steady
-state. It stalls only when all 128 reorder slots are in use, when the
-probe-work credits run short, when the filter stage's input buffer is full,
+state. It stalls only when LKP_LIMIT lookups are in flight, when the
+probe-work credits run short, when the filter stage is short of credits,
 or for a cycle that the engine holds, at most one in every WRITE_SHARE
-cycles. A lookup that reaches the hash table completes within 1,024 cycles
-of its acceptance when the response channel is ready.
+cycles. A write to LKP_LIMIT applies to intake from the cycle after the
+one in which ``bvalid`` of its response rises. A lookup that reaches the
+hash table completes within 1,024 cycles of its acceptance when the
+response channel is ready.
+
+The filter stage has 512 query credits, one per queued filter query, and 64
+entry credits, one per group of sixteen queried lengths of a lookup in
+flight. A request is accepted only when at least 48 query credits and 3
+entry credits are free. An IPv4 lookup then holds 16 query credits and 1
+entry credit, and an IPv6 lookup 48 and 3. The credits it does not use are
+free again six cycles after acceptance, and the rest come back as its
+queries are sent to the filter banks and as it leaves the filter stage. For
+example, an IPv6 lookup with 20 queried lengths gives back 28 query credits
+and 1 entry credit after six cycles, 20 query credits as its queries go out
+and 2 entry credits when its answers are complete. Intake therefore stalls
+on filter credits only when many queries wait for busy filter banks or many
+lookups of many lengths are in flight, and each such cycle is counted at
+0x134.
 
 Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
 and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
-the response channel ready and no other traffic or engine activity. A
-lookup that probes the hash table once takes 14 cycles when no two of its
-filter queries go to one filter bank, and one cycle more for each further
-query in one bank. Each further probe of the same lookup adds at most 4
-cycles (3 as designed). A lookup with no
-positive filter length, which never probes, takes at most 10 cycles (7
-when its index entry has no mask bit set). A probe that reads an entry with
-a nonzero syndrome adds one cycle.
+the response channel ready and no other traffic or engine activity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lookup
+     - cycles
+   * - no queried length (index entry without a mask bit of its family)
+     - 7
+   * - queried lengths, none positive in the filter
+     - 10
+   * - one probe
+     - 15
+   * - two probes
+     - 18
+   * - three probes
+     - 21
+
+A lookup whose filter queries include two or more for one filter bank
+takes one cycle more for each further query in that bank. A probe that
+reads an entry with a nonzero syndrome adds one cycle.
