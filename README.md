@@ -146,7 +146,11 @@ cells (132,491 registers), of which the filter stage `jl_bf` is 417,601
 (cap 350,000, missed). The synthesis tool's estimate with wires, clock tree
 and buffers meets the clock with 76 ps to spare. The strict report on
 ideal clocks without buffering misses in `jl_bf` by 360 ps (lane state to
-the bank room counts of the issue stage); every other unit meets it.
+the bank room counts of the issue stage); every other unit meets it. On the
+paths between units (`build/synth/between.rpt`) that report misses into
+`jl_bf` only: -197 ps from the index answer of `jl_idx` through the pack
+logic to the pack register, -154 ps from the engine's write data to the
+pins of every filter RAM (an unbuffered net), and -20 ps from `jl_req`.
 
 Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 `make pnr-report`): each unit on its own at reduced table sizes
