@@ -101,10 +101,10 @@ and the top-level tests of `dv/coverage/runs.txt` at table sizes
 checks the lines and branches of `rtl/*.v` against 90% and every cover
 point in `rtl/sva/`. The top-level build defines `JL_TB_COVERAGE_TESTS`,
 under which the testbench calls only the tests of those runs. Exclusions
-with their reasons are in `dv/coverage/exclusions.txt`. The last run
-measured 99.4% of lines (1,521 of 1,530) and 98.8% of branches (929 of
-940), with every cover point hit; `doc/verification.rst` gives each point's
-count.
+with their reasons are in `dv/coverage/exclusions.txt`. The last run, on
+the reworked filter stage, measured 99.5% of lines (1,655 of 1,664) and
+99.1% of branches (993 of 1,002), with every cover point hit;
+`doc/verification.rst` gives each point's count from the run before.
 
 ## Measured results
 
