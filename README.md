@@ -104,7 +104,7 @@ under which the testbench calls only the tests of those runs. Exclusions
 with their reasons are in `dv/coverage/exclusions.txt`. The last run, on
 the reworked filter stage, measured 99.5% of lines (1,655 of 1,664) and
 99.1% of branches (993 of 1,002), with every cover point hit;
-`doc/verification.rst` gives each point's count from the run before.
+`doc/verification.rst` gives the point counts.
 
 ## Measured results
 
