@@ -1655,17 +1655,15 @@ module tb;
     id = send(lk);
     drain("split lookup credits");
     log_returns = 1'b0;
-    // The design ties the query and entry surpluses to the arrival cycle,
-    // and the probe-work one only to the reading of the mask, which the
-    // pack register cycle also does. So the 8 unqueried credits may come one
-    // or two cycles after arrival, and the rest around the release.
+    // The 8 unqueried credits come two cycles after arrival, the rest
+    // around the release.
     arrive = fin_arrive[id];
     leave = arrive + fin_latency[id];
     p_first = 0;
     foreach (p_ret_at[t]) begin
       p_total += p_ret_at[t];
-      if (t <= arrive + 2) p_first += p_ret_at[t];
-      if (p_ret_at[t] != 0 && (t < arrive + 1 || t > arrive + 2) && (t < leave - 1 || t > leave + 1)) begin
+      if (t == arrive + 2) p_first += p_ret_at[t];
+      if (p_ret_at[t] != 0 && t != arrive + 2 && (t < leave - 1 || t > leave + 1)) begin
         $error("split lookup: %0d probe-work credits at cycle %0d, it arrived at 0 and left at %0d",
                p_ret_at[t], t - arrive, leave - arrive);
         errors++;
@@ -1673,7 +1671,7 @@ module tb;
     end
     if (p_total != 48 - $countones(fin_pos[id]) || p_first != 48 - 40 || fin_pos[id] == '0) begin
       $error(
-          "split lookup with 40 lengths, %0d positive: %0d probe-work credits, %0d of them at arrival; expected %0d and 8",
+          "split lookup with 40 lengths, %0d positive: %0d probe-work credits, %0d of them two cycles after arrival; expected %0d and 8",
           $countones(fin_pos[id]), p_total, p_first, 48 - $countones(fin_pos[id]));
       errors++;
     end
