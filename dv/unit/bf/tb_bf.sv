@@ -1440,8 +1440,12 @@ module tb;
       expect_reads(lk, "unloaded lookup without a query");
     end
 
-    // two and three words in one bank: one cycle more for each further word
-    for (int extra = 1; extra <= 2; extra++) begin
+    // Two and three words in one bank: one cycle more for each further word.
+    // Each case runs twice, one stream position apart, so that the longer
+    // length is once in an even and once in an odd lane.
+    for (int round = 0; round < 4; round++) begin
+      automatic int extra = 1 + round / 2;
+      if (round % 2 != 0) shift_stream();
       shuffle_banks(banks);
       lk = blank_lookup(1'b1);
       lengths.delete();
@@ -1461,20 +1465,31 @@ module tb;
     latency_done = 1;
   endtask
 
+  // one lookup with one query, which moves the stream position by one
+  task automatic shift_stream();
+    lookup_t lk = blank_lookup(1'b0);
+    lk = with_query(lk, 3, $urandom_range(NB - 1), $urandom_range(WORDS - 1), -1);
+    void'(send(lk));
+    drain("stream position");
+  endtask
+
   // many queries to one bank: the bank queue fills and the lane heads wait
   task automatic full_queue_checks();
     lookup_t lk;
     int id;
     int b = $urandom_range(NB - 1);
     int ids[$];
-    lk = blank_lookup(1'b1);
-    for (int k = 0; k < 20; k++) lk = with_query(lk, 2 * k + 1, b, 37 * k + 5, k % 7 == 0);
-    clear_read_log();
-    id = send(lk);
-    drain("full bank queue");
-    expect_alone(id, 0, 6 + 19, "lookup with 20 words in one bank");
-    expect_reads(lk, "lookup with 20 words in one bank");
-    $display("lookup with 20 words in one bank: %0d cycles to its probe port", fin_latency[id]);
+    for (int shift = 0; shift < 2; shift++) begin
+      if (shift != 0) shift_stream();
+      lk = blank_lookup(1'b1);
+      for (int k = 0; k < 20; k++) lk = with_query(lk, 2 * k + 1, b, 37 * k + 5, k % 7 == 0);
+      clear_read_log();
+      id = send(lk);
+      drain("full bank queue");
+      expect_alone(id, 0, 6 + 19, "lookup with 20 words in one bank");
+      expect_reads(lk, "lookup with 20 words in one bank");
+      $display("lookup with 20 words in one bank: %0d cycles to its probe port", fin_latency[id]);
+    end
 
     // several such lookups back to back, and short ones behind them
     for (int n = 0; n < 6; n++) begin
