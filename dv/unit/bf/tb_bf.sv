@@ -1386,6 +1386,7 @@ module tb;
   int split_done;
   int parity_split_done;
   int reset_done;
+  int busy_write_done;
 
   // bank and word of queries chosen so that no two share a bank
   task automatic latency_checks();
@@ -1718,6 +1719,39 @@ module tb;
       errors++;
     end
     split_done = 1;
+  endtask
+
+  // A bank answering a group of queries on one word does not read until the
+  // group is nearly answered, so its RAM has free cycles even while queries
+  // wait. An engine write must take one of them rather than wait for the
+  // urgency after JL_HOLD_WAIT (16) cycles.
+  task automatic busy_bank_write_checks(ref int max_wait);
+    lookup_t lk;
+    int wait_count;
+    int longest = 0;
+    int b = $urandom_range(NB - 1);
+    int hot = $urandom_range(WORDS - 1);
+    for (int n = 0; n < 300; n++) begin
+      lk = blank_lookup(1'b1);
+      for (int i = 0; i < 6; i++) lk = with_query(lk, 7 * i + 1, b, hot, -1);
+      void'(send(lk));
+    end
+    wait_cycles(40);
+    for (int n = 0; n < 8; n++) begin
+      automatic int w = (hot + 1 + $urandom_range(WORDS - 2)) % WORDS;
+      engine_write(b, w, model[b][w][63:0], wait_count);
+      if (wait_count > longest) longest = wait_count;
+      wait_cycles(3);
+    end
+    if (directed_q.size() == 0) $fatal(1, "busy bank case ran out of lookups");
+    drain("engine writes to a bank answering groups");
+    $display("engine writes to a bank answering groups: longest %0d cycles", longest);
+    if (longest >= 16) begin
+      $error("engine write to a bank with free RAM cycles waited %0d cycles", longest);
+      errors++;
+    end
+    if (longest > max_wait) max_wait = longest;
+    busy_write_done = 1;
   endtask
 
   // Parity errors and engine writes while lookups' queries are split over
@@ -2173,6 +2207,7 @@ module tb;
     end
 
     parity_split_checks(max_wait);
+    busy_bank_write_checks(max_wait);
 
     // Every bad word that was read reaches the engine. A report that found its
     // bank's pending word taken comes back when the word is read again, so we
@@ -2241,7 +2276,7 @@ module tb;
              multi_bank_checks, drop_sum);
     if (blocked_checks != 1 || multi_bank_checks != 8 || follower_count == 0 || latency_done != 1 ||
         full_queue_done != 1 || fill_done != 1 || identical_done != 1 || follower_span_done != 18 ||
-        split_done != 1 || parity_split_done != 1 || reset_done != 1 || drained_checks < 30) begin
+        split_done != 1 || parity_split_done != 1 || reset_done != 1 || busy_write_done != 1 || drained_checks < 30) begin
       $error("a directed check did not run");
       errors++;
     end
