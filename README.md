@@ -134,7 +134,7 @@ LKP_LIMIT is at its default of 24.
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries (earlier revision) | | perf (t_insert_fail) |
 | unloaded latency | 15 cycles for one probe (design) | 15, 18 and 21 for one to three probes; 10 with queried lengths and no probe, 7 without | | test (t_latency) |
-| filter stage alone at the full word count: public-shaped stream, 32-length run, 48-length run | 0.99, 0.5, 0.33 | 0.9941, 0.6833, 0.4577 | | test (unit/bf) |
+| filter stage alone at the full word count: public-shaped stream, 32-length run, 48-length run | 0.99, 0.5, 0.33 | 0.9941, 0.6817, 0.4577 | | test (unit/bf) |
 
 At reduced sizes in `make test` the public-shaped table gives 0.9979
 lookups per cycle with a median of 23 (`t_perf_lookup 111`). With
