@@ -1386,6 +1386,7 @@ module tb;
   int split_done;
   int parity_split_done;
   int reset_done;
+  int busy_write_done;
 
   // bank and word of queries chosen so that no two share a bank
   task automatic latency_checks();
@@ -1440,8 +1441,12 @@ module tb;
       expect_reads(lk, "unloaded lookup without a query");
     end
 
-    // two and three words in one bank: one cycle more for each further word
-    for (int extra = 1; extra <= 2; extra++) begin
+    // Two and three words in one bank: one cycle more for each further word.
+    // Each case runs twice, one stream position apart, so that the longer
+    // length is once in an even and once in an odd lane.
+    for (int round = 0; round < 4; round++) begin
+      automatic int extra = 1 + round / 2;
+      if (round % 2 != 0) shift_stream();
       shuffle_banks(banks);
       lk = blank_lookup(1'b1);
       lengths.delete();
@@ -1461,20 +1466,31 @@ module tb;
     latency_done = 1;
   endtask
 
+  // one lookup with one query, which moves the stream position by one
+  task automatic shift_stream();
+    lookup_t lk = blank_lookup(1'b0);
+    lk = with_query(lk, 3, $urandom_range(NB - 1), $urandom_range(WORDS - 1), -1);
+    void'(send(lk));
+    drain("stream position");
+  endtask
+
   // many queries to one bank: the bank queue fills and the lane heads wait
   task automatic full_queue_checks();
     lookup_t lk;
     int id;
     int b = $urandom_range(NB - 1);
     int ids[$];
-    lk = blank_lookup(1'b1);
-    for (int k = 0; k < 20; k++) lk = with_query(lk, 2 * k + 1, b, 37 * k + 5, k % 7 == 0);
-    clear_read_log();
-    id = send(lk);
-    drain("full bank queue");
-    expect_alone(id, 0, 6 + 19, "lookup with 20 words in one bank");
-    expect_reads(lk, "lookup with 20 words in one bank");
-    $display("lookup with 20 words in one bank: %0d cycles to its probe port", fin_latency[id]);
+    for (int shift = 0; shift < 2; shift++) begin
+      if (shift != 0) shift_stream();
+      lk = blank_lookup(1'b1);
+      for (int k = 0; k < 20; k++) lk = with_query(lk, 2 * k + 1, b, 37 * k + 5, k % 7 == 0);
+      clear_read_log();
+      id = send(lk);
+      drain("full bank queue");
+      expect_alone(id, 0, 6 + 19, "lookup with 20 words in one bank");
+      expect_reads(lk, "lookup with 20 words in one bank");
+      $display("lookup with 20 words in one bank: %0d cycles to its probe port", fin_latency[id]);
+    end
 
     // several such lookups back to back, and short ones behind them
     for (int n = 0; n < 6; n++) begin
@@ -1655,17 +1671,15 @@ module tb;
     id = send(lk);
     drain("split lookup credits");
     log_returns = 1'b0;
-    // The design ties the query and entry surpluses to the arrival cycle,
-    // and the probe-work one only to the reading of the mask, which the
-    // pack register cycle also does. So the 8 unqueried credits may come one
-    // or two cycles after arrival, and the rest around the release.
+    // The 8 unqueried credits come two cycles after arrival, the rest
+    // around the release.
     arrive = fin_arrive[id];
     leave = arrive + fin_latency[id];
     p_first = 0;
     foreach (p_ret_at[t]) begin
       p_total += p_ret_at[t];
-      if (t <= arrive + 2) p_first += p_ret_at[t];
-      if (p_ret_at[t] != 0 && (t < arrive + 1 || t > arrive + 2) && (t < leave - 1 || t > leave + 1)) begin
+      if (t == arrive + 2) p_first += p_ret_at[t];
+      if (p_ret_at[t] != 0 && t != arrive + 2 && (t < leave - 1 || t > leave + 1)) begin
         $error("split lookup: %0d probe-work credits at cycle %0d, it arrived at 0 and left at %0d",
                p_ret_at[t], t - arrive, leave - arrive);
         errors++;
@@ -1673,7 +1687,7 @@ module tb;
     end
     if (p_total != 48 - $countones(fin_pos[id]) || p_first != 48 - 40 || fin_pos[id] == '0) begin
       $error(
-          "split lookup with 40 lengths, %0d positive: %0d probe-work credits, %0d of them at arrival; expected %0d and 8",
+          "split lookup with 40 lengths, %0d positive: %0d probe-work credits, %0d of them two cycles after arrival; expected %0d and 8",
           $countones(fin_pos[id]), p_total, p_first, 48 - $countones(fin_pos[id]));
       errors++;
     end
@@ -1705,6 +1719,39 @@ module tb;
       errors++;
     end
     split_done = 1;
+  endtask
+
+  // A bank answering a group of queries on one word does not read until the
+  // group is nearly answered, so its RAM has free cycles even while queries
+  // wait. An engine write must take one of them rather than wait for the
+  // urgency after JL_HOLD_WAIT (16) cycles.
+  task automatic busy_bank_write_checks(ref int max_wait);
+    lookup_t lk;
+    int wait_count;
+    int longest = 0;
+    int b = $urandom_range(NB - 1);
+    int hot = $urandom_range(WORDS - 1);
+    for (int n = 0; n < 300; n++) begin
+      lk = blank_lookup(1'b1);
+      for (int i = 0; i < 6; i++) lk = with_query(lk, 7 * i + 1, b, hot, -1);
+      void'(send(lk));
+    end
+    wait_cycles(40);
+    for (int n = 0; n < 8; n++) begin
+      automatic int w = (hot + 1 + $urandom_range(WORDS - 2)) % WORDS;
+      engine_write(b, w, model[b][w][63:0], wait_count);
+      if (wait_count > longest) longest = wait_count;
+      wait_cycles(3);
+    end
+    if (directed_q.size() == 0) $fatal(1, "busy bank case ran out of lookups");
+    drain("engine writes to a bank answering groups");
+    $display("engine writes to a bank answering groups: longest %0d cycles", longest);
+    if (longest >= 16) begin
+      $error("engine write to a bank with free RAM cycles waited %0d cycles", longest);
+      errors++;
+    end
+    if (longest > max_wait) max_wait = longest;
+    busy_write_done = 1;
   endtask
 
   // Parity errors and engine writes while lookups' queries are split over
@@ -2160,6 +2207,7 @@ module tb;
     end
 
     parity_split_checks(max_wait);
+    busy_bank_write_checks(max_wait);
 
     // Every bad word that was read reaches the engine. A report that found its
     // bank's pending word taken comes back when the word is read again, so we
@@ -2228,7 +2276,7 @@ module tb;
              multi_bank_checks, drop_sum);
     if (blocked_checks != 1 || multi_bank_checks != 8 || follower_count == 0 || latency_done != 1 ||
         full_queue_done != 1 || fill_done != 1 || identical_done != 1 || follower_span_done != 18 ||
-        split_done != 1 || parity_split_done != 1 || reset_done != 1 || drained_checks < 30) begin
+        split_done != 1 || parity_split_done != 1 || reset_done != 1 || busy_write_done != 1 || drained_checks < 30) begin
       $error("a directed check did not run");
       errors++;
     end
