@@ -84,8 +84,10 @@ The test command is `make test`. It runs every unit testbench and every
 top-level test of `dv/tests/testlist.txt` and `dv/tests/testlist_perf.txt`
 and ends with a line `N passed, N failed`. `.ci/run` runs `make lint`,
 `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`,
-which took 44 minutes on a clean clone on an 8-core machine that
-was also running layouts. The other targets are `make perf` (the
+which took 46 minutes (2,753 s, make test 59 passed, coverage, formal 27
+passed, mutants 30 passed) on a clean clone of the reworked filter stage on
+an 8-core machine that was also running simulations and synthesis; a run
+with nothing beside it has not been timed. The other targets are `make perf` (the
 performance targets at full size, about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
 every unit at reduced table sizes, then `make pnr-report`; one unit with
 `make pnr-unit UNIT=jl_rob`), `make gate-test` and `make gate-reset`
