@@ -114,17 +114,128 @@ accepted.
 Probe-work credits
 ~~~~~~~~~~~~~~~~~~
 
-A lookup reserves 16 (IPv4) or 48 (IPv6) credits at acceptance. ``jl_bf``
-returns ``reserved - popcount(mask)`` two cycles after the lookup arrives
-(later when the carry of "Reassembly" holds credits back) and
-``popcount(mask) - popcount(positives)`` when it releases the lookup (all
-that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
-and the lookup's remaining positive lengths when it ends. The pool,
-``PROBE_POOL`` (default 512, and never above 512 because a larger write
-stores 512), bounds the probing queued ahead of any lookup, which keeps a
-lookup positive at every length under 1,024 cycles. A larger pool would let
-more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
-would no longer hold.
+A probe-work credit stands for one hash-table probe that a lookup may still
+make. A lookup reserves 16 (IPv4) or 48 (IPv6) credits at acceptance, one
+for every length it could probe, and each credit comes back as soon as it
+is known that its length will not be probed, or when it is. Intake needs at
+least 48 free credits whatever the family, as for the filter credits, and
+reset leaves the whole pool free.
+
+``jl_bf`` returns the surplus over the queried lengths (``reserved -
+popcount(mask)``), one credit for each query that tests negative, and a
+follower's queried count less its positive lengths at its release, all on
+``bf_req_pcredit_ret``. The cycles are given under "Credits" in "Filter
+stage". ``jl_prb`` returns one credit three cycles after each bank grant
+and the positive lengths left unprobed three cycles after the lookup's
+result, on ``prb_req_pcredit_ret``. A lookup thus holds a credit for every
+queried length whose answer is still out and every positive length it has
+not probed yet, and, until its surplus is back, for every length its index
+entry does not list. A follower has no answers of its own, so it holds its
+leader's queried count until it is released.
+
+``jl_req`` adds both ports into its headroom in the cycle they arrive, and
+takes them out of ``req_outstanding_q`` a cycle later through
+``req_ret_q``. The headroom is ``PROBE_POOL - 48 - req_outstanding_q +
+req_ret_q`` plus the two ports, and ``req_credit_ok_q`` registers whether it
+still covers this cycle's reservation, so a credit on a port in cycle c
+serves an acceptance in cycle c+1. Every register on this loop holds each
+reservation a cycle longer, which costs about 32 credits of the pool at one
+lookup a cycle with half of them IPv6. Both ports come from registers, and
+the register part of the 14-bit sum forms while the 9-bit sum of the ports
+settles. In the synthesis of ``jl_req`` alone with the port budgets (the
+synthesis step of ``make pnr-unit UNIT=jl_req``, ideal clocks without
+buffering), the path from the ports to ``req_credit_ok_q`` has 166 ps of
+slack. With the ports through ``req_ret_q`` first, the worst path into that
+register had 4 ps, from ``csr_lkp_enable``. The ports carry at most 127 + 255 credits a cycle, and
+every return belongs to a lookup that reserved it at least six cycles
+before, so ``req_outstanding_q`` never goes below zero however many
+sources inside ``jl_bf`` share the 7-bit port and its carry.
+
+For example, an IPv6 lookup accepted in cycle a whose index entry lists 20
+lengths, one of them positive, gives back 28 credits for an acceptance in
+a+7, 19 for its negative answers from a+11 on when the filter stage is
+idle, and the last one with its probe.
+
+The pool bounds the probing that can be ahead of a lookup. Take a lookup X,
+IPv6 and positive at all 48 lengths, accepted in cycle a among lookups like
+it with 128 in flight (``LKP_LIMIT`` at 128), as in ``t_eq4_bound``. X is
+accepted only with 48 credits free, so the older lookups hold at most
+``PROBE_POOL - 48`` credits in cycle a (credits on the ports and in
+``req_ret_q`` are already free). A lookup probes only a length whose credit
+it still holds and never gets a credit back, so the older lookups make at
+most ``PROBE_POOL - 48`` probes after a, and have at most that many
+positive answers still to pass reassembly. The new accounting only makes a
+lookup hold fewer credits for the same work, so the same pool admits more
+lookups but no more probing. Younger lookups reach ``jl_prb`` after X,
+because the filter stage releases in order. In X's lane the pick takes the
+oldest ready slot, the bypass is used only when no slot is ready, and at
+the banks the older of the two lane requests goes first. So in every cycle
+in which X's next probe waits, an older probe is granted, or the engine
+takes a bank ahead of both lanes, which it does at most once in 17 cycles
+(after ``JL_HOLD_WAIT``). With the probe lanes at their worst rate, one
+probe a cycle for both lanes together because every pair of requests
+overlaps, the time from acceptance to X's result entering ``jl_rob`` is at
+most the sum below, with P for ``PROBE_POOL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+     - at P = 512
+   * - acceptance to ``jl_prb`` with nothing ahead (front end 4, filter
+       stage 6)
+     - 10
+     - 10
+   * - older positive answers through the four positive ports of
+       reassembly, four a cycle
+     - (P - 48) / 4
+     - 116
+   * - X's own answers, up to eight in its busiest bank, each waiting at
+       most eight cycles for its positive port
+     - 64
+     - 64
+   * - older probes, one a cycle, with the engine's cycles among them
+     - (P - 48) x 17 / 16
+     - 493
+   * - X's probes, three cycles each (grant, read, decision)
+     - 144
+     - 144
+   * - X's arrival to its first request through the pick, and each retry
+       back through the pick
+     - 5 + 47 x 4
+     - 193
+   * - the engine's cycles among X's grants
+     - 3
+     - 3
+   * - total
+     - 414 + (P - 48) x 21 / 16
+     - 1,023
+
+The terms add work that in fact overlaps (older lookups probe while later
+ones pass the filter stage), so the sum is well above what a run gives:
+``t_eq4_bound`` 205 (``make perf``) measured 772 cycles for IPv6 at 512,
+with the old accounting. Two terms rest on the hash: the positive answers
+spread over the four ports, and X's 48 queries put no more than eight in
+one of the 32 banks, which about one such lookup in 2,000 exceeds. The
+others hold whatever the hash. The largest pool that the sum allows is 512
+(1,023 cycles), so ``PROBE_POOL`` keeps its default and clamp of 512.
+
+The argument has two gaps, where younger work can get ahead of X without
+holding any of the credits counted above. In ``jl_prb`` the request
+register takes a retry ahead of the spare and the hash stage, whatever
+their ages. When X's retry finds the register held by another lookup's
+ungranted request, X goes back through the pick, and the lookups already
+past it (in the request, read and decision stages and the spare and key
+registers, at most five) keep their retry priority until they end or go
+back themselves, and some of them can be younger than X. In ``jl_bf`` the
+positive ports take their banks round-robin, so a younger lookup's positive
+answer can be taken ahead of an older one. The second is inside the 64
+cycles for X's own answers, but not for the older answers ahead of it, and
+the first is not covered at all. Both take bank conflicts or positive
+answers in particular cycles, and neither has shown in a run. A retry that
+gives way to an older lookup of its lane waiting in the pick, and positive
+ports that take the oldest waiting answer, would close them.
 
 Lookups in flight
 ~~~~~~~~~~~~~~~~~
@@ -142,18 +253,201 @@ We limit the lookups in flight for the latency at full load. With a lookup
 offered every cycle and the response channel always ready, the block takes
 one lookup a cycle and releases one a cycle in order. Every cycle in which
 the reorder head is not ready adds a lookup to the backlog, and only a cycle
-in which intake is refused takes one away. The credit pools of the filter
-stage almost never refuse intake. With the 128 slots as the only bound the
-backlog keeps growing, and the median latency becomes the running maximum
-of the lookups' own latencies. ``t_perf_lookup`` 102 measured a median of 27
-cycles that way, with the 99th and 99.9th percentiles also at 27, against
-the target of 24. With at most N lookups in flight and one leaving a cycle,
-a lookup spends about N cycles in the block, and a slow lookup at the head
-now refuses intake instead of lengthening the queue. The limit thus trades
-rate for latency. At 24, ``t_perf_lookup`` 102 runs at 0.9998 lookups a
-cycle with a median of 23 cycles, and line 111 (the public-shaped table) at
-0.9979 with a median of 23. At 22 line 111 dropped to 0.989 lookups a
-cycle, below the target of 0.99, and at 26 the medians were 25.
+in which intake is refused takes one away. With the 128 slots as the only
+bound the backlog keeps growing, and the median latency becomes the running
+maximum of the lookups' own latencies. ``t_perf_lookup`` 102 measured a
+median of 27 cycles that way, with the 99th and 99.9th percentiles also at
+27, against the target of 24. With at most N lookups in flight and one
+leaving a cycle, a lookup spends about N cycles in the block, and a slow
+lookup at the head refuses intake instead of lengthening the queue. The
+limit thus trades rate for latency, and at full load the median sits one
+below the limit on both tables. At 24, ``t_perf_lookup`` 102 runs at 0.9998
+lookups a cycle with a median of 23 cycles, and line 111 (the public-shaped
+table at the reduced size) at 0.9979 with a median of 23. At 22 line 111
+dropped to 0.989 lookups a cycle, and at 26 the medians were 25.
+
+At full size the public-shaped table runs at 0.9285 (``make perf``,
+``t_perf_lookup`` 207), with intake refused for probe-work credits in 10,516
+of 215,400 cycles and at ``LKP_LIMIT`` in 4,884. We estimated the new
+accounting and other limits and pools with a cycle model of the lookup
+path. The model is a design estimate written for this purpose, not a make
+target, and it is not in the repository. It holds the front end's four
+cycles, the filter stage as described under "Filter stage" (pack, 32 lanes
+of 16 rows, issue by lane parity with the room count a cycle late, 32 banks
+that read and answer one query a cycle, 64 entries, in-order release of two
+a cycle), the two probe lanes (bypass, pick of the oldest ready lookup,
+retry, request register, bank grant with the older request first, three
+cycles a probe), in-order release from ``jl_rob`` with the slot returned two
+cycles after the response, and the three credit pools with the register
+stages of their returns. Lookups are IPv4 or IPv6 with equal chance, as the
+performance tests draw them. Their counts of queried lengths come from the
+per-family histograms that the table builder prints for each full-size
+table (the command of ``make queried-lengths``, seed 1, run for both
+tables). Queries go to random banks, 0.3% of negative queries test
+positive, and 85% of lookups times the family's share of routes above /16
+match above /16 with one probe. Latency is counted as ``t_perf_lookup``
+counts it, which is one cycle more than the count of interface.rst, because
+the testbench scores a response half a cycle after its handshake. Against
+the old accounting at 24 and 512 the model gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured (``make perf``)
+     - model
+   * - public-shaped table: lookups a cycle
+     - 0.9285 (``t_perf_lookup`` 207)
+     - 0.9234
+   * - cycles refused for probe-work credits, per 200,000 lookups
+     - 10,516
+     - 10,557
+   * - cycles refused at ``LKP_LIMIT``
+     - 4,884
+     - 6,039
+   * - median, 99.9th percentile (cycles)
+     - 23, 34
+     - 23, 34
+   * - first table: lookups a cycle, median, 99.9th percentile
+     - 0.9998, 23, 25 (``t_perf_lookup`` 201)
+     - 0.9997, 23, 25
+   * - filter stage alone: public-shaped stream, 32-length run, 48-length
+       run (in the model ``LKP_LIMIT`` 128 and a pool that never runs short)
+     - 0.9941, 0.6817, 0.4577 (``unit/bf``)
+     - 0.9959, 0.6892, 0.4621
+
+The model refuses about a quarter more cycles at ``LKP_LIMIT`` than the
+RTL, so its rates on the public-shaped table lean low by about 0.005. The
+results below are for 200,000 lookups a run, with the new accounting as
+given under "Credits" in "Filter stage" and ``jl_req`` counting the ports
+at once, unless the row says otherwise. The setting is ``LKP_LIMIT`` and
+``PROBE_POOL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - public: lookups a cycle
+     - public: refused at limit / credits / filter
+     - public: median, 99.9th
+     - first: lookups a cycle
+     - first: median, 99.9th
+   * - old accounting, 24, 512
+     - 0.9234
+     - 6,039 / 10,557 / 0
+     - 23, 34
+     - 0.9997
+     - 23, 25
+   * - new accounting, ports through ``req_ret_q`` first, 24, 512
+     - 0.9330
+     - 13,259 / 1,038 / 58
+     - 24, 36
+     - 0.9998
+     - 23, 25
+   * - 24, 512
+     - 0.9335
+     - 13,827 / 285 / 136
+     - 24, 35
+     - 0.9996
+     - 23, 25
+   * - 26, 512
+     - 0.9604
+     - 7,616 / 381 / 248
+     - 25, 36
+     - 1.0000
+     - 25, 25
+   * - 28, 512
+     - 0.9778
+     - 3,701 / 493 / 349
+     - 27, 36
+     - 1.0000
+     - 26, 26
+   * - 32, 512
+     - 0.9925
+     - 500 / 556 / 455
+     - 31, 38
+     - 1.0000
+     - 27, 27
+   * - 24, 384
+     - 0.9152
+     - 4,714 / 13,806 / 0
+     - 23, 34
+     - not run
+     - not run
+   * - 24, 448
+     - 0.9334
+     - 11,463 / 2,789 / 10
+     - 24, 34
+     - not run
+     - not run
+   * - 24, 448, ports through ``req_ret_q`` first
+     - 0.9293
+     - 8,524 / 6,690 / 1
+     - 23, 34
+     - not run
+     - not run
+   * - 24, 640
+     - 0.9332
+     - 14,036 / 0 / 278
+     - 24, 36
+     - not run
+     - not run
+   * - 24, 512, two answers a bank a cycle
+     - 0.9743
+     - 5,070 / 163 / 49
+     - 23, 33
+     - not run
+     - not run
+   * - 26, 512, two answers a bank a cycle
+     - 0.9887
+     - 1,996 / 210 / 72
+     - 25, 33
+     - not run
+     - not run
+   * - 24, 512, a lookup's queries in distinct banks
+     - 0.9955
+     - 863 / 40 / 0
+     - 23, 29
+     - 1.0000
+     - 22, 23
+   * - 25, 512, a lookup's queries in distinct banks
+     - 0.9976
+     - 442 / 43 / 0
+     - 24, 29
+     - 1.0000
+     - 23, 23
+   * - 24, 448, a lookup's queries in distinct banks
+     - 0.9916
+     - 625 / 1,069 / 0
+     - 22, 28
+     - not run
+     - not run
+
+The new accounting all but ends the refusals for credits, but the refusals
+at ``LKP_LIMIT`` take their place, and the public-shaped table stays near
+0.933. Counting the ports at once in ``jl_req`` is worth little at 512 but
+keeps a smaller pool from costing rate (0.9334 against 0.9293 at 448). A
+higher limit buys rate only with latency, because the median stays one
+below the limit: 0.9925 at 32 with a median of 31. No limit gives both 0.99
+and a median of 24 on that table, and a pool above 512 gains nothing. What
+holds the rate is the latency of the long lookups (13% query 46 lengths).
+Their queries go to random banks, several of them to the same bank, and a
+bank answers one a cycle, so such a lookup is several cycles slower than a
+short one even on an idle stage, and at full load its queries also wait
+behind other lookups'. With a lookup's queries in distinct banks (at most
+two a bank for 48 lengths) the model meets both targets on both tables at
+24: 0.9955 with a median of 23 and a 99.9th percentile of 29 on the
+public-shaped table, and 1.0000 with 22 and 23 on the first. Two answers a
+bank a cycle are not enough on their own (0.9743 at 24).
+
+We therefore keep ``LKP_LIMIT`` at 24 and ``PROBE_POOL`` at 512. At 25 the
+median on the public-shaped table would be 24, with no margin. The filter
+stage must cut the bank contention among a lookup's own queries, for
+example by choosing a query's bank from the family, the /16 and the length,
+and its word from the full hash, which puts the lengths of one lookup in
+different banks. What that does to the false-positive rate (the routes of a
+busy /16 at one length share a bank) and to the counter layout has not been
+checked.
 
 The tests of the 1,024-cycle bound (``t_eq4_bound`` and ``t_probe_pool``)
 set ``LKP_LIMIT`` to 128, because the most work queues ahead of a lookup

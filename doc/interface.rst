@@ -881,6 +881,15 @@ on filter credits only when many queries wait for busy filter banks or many
 lookups of many lengths are in flight, and each such cycle is counted at
 0x134.
 
+Probe-work credits, PROBE_POOL of them, bound the hash-table probes that can
+be queued ahead of a lookup. A request is accepted only when at least 48 are
+free. An IPv4 lookup then holds 16 and an IPv6 lookup 48, one for each
+length it could probe. Those for lengths that its index entry does not list
+are free again seven cycles after acceptance, one comes back for each
+queried length that tests negative in the filter, and the rest come back as
+the lookup probes and when it ends. Each cycle refused for them is counted
+at 0x130.
+
 Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
 and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with
 the response channel ready and no other traffic or engine activity.
