@@ -122,7 +122,11 @@ module jl_req (
   assign req_accept = s_lkp_tvalid && req_ready;
   assign s_lkp_tready = req_ready;
 
-  // probe-work headroom after this cycle's returns
+  // Probe-work headroom after this cycle's returns. The returns on the ports
+  // count at once, a cycle before req_ret_q takes them out of
+  // req_outstanding_q, because every register on this loop holds each
+  // reservation a cycle longer.
+  wire [    RET_W-1:0] req_ret_now;
   wire [   HEAD_W-1:0] req_headroom;
   wire                 req_head_neg;
   wire                 req_head_ge_v4;
@@ -131,8 +135,9 @@ module jl_req (
   wire [    OUT_W-1:0] req_outstanding_next;
   wire [JL_POOL_W-1:0] req_pool_limit;
 
+  assign req_ret_now = {2'b00, bf_req_pcredit_ret} + {1'b0, prb_req_pcredit_ret};
   assign req_headroom = {2'b00, req_limit_q} - {2'b00, req_outstanding_q} +
-      {{(HEAD_W - RET_W) {1'b0}}, req_ret_q};
+      {{(HEAD_W - RET_W) {1'b0}}, req_ret_q} + {{(HEAD_W - RET_W) {1'b0}}, req_ret_now};
   assign req_head_neg = req_headroom[HEAD_W-1];
   assign req_head_ge_v4 = !req_head_neg && (req_headroom >= {{(HEAD_W - OUT_W) {1'b0}}, RESERVE_V4});
   assign req_head_ge_v6 = !req_head_neg && (req_headroom >= {{(HEAD_W - OUT_W) {1'b0}}, RESERVE_V6});
@@ -170,7 +175,7 @@ module jl_req (
       req_qfree_q <= req_qfree_q - req_qtake + {{(QFREE_W - QRET_W) {1'b0}}, bf_req_qcredit_ret};
       req_efree_q <= req_efree_q - req_etake + {{(EFREE_W - ERET_W) {1'b0}}, bf_req_ecredit_ret};
       req_outstanding_q <= req_outstanding_next;
-      req_ret_q <= {2'b00, bf_req_pcredit_ret} + {1'b0, prb_req_pcredit_ret};
+      req_ret_q <= req_ret_now;
       req_limit_q <= {1'b0, req_pool_limit};
       // a new pool takes effect one cycle late, so we refuse that cycle
       if (!req_limit_same) begin
