@@ -260,8 +260,8 @@ median of 27 cycles that way, with the 99th and 99.9th percentiles also at
 27, against the target of 24. With at most N lookups in flight and one
 leaving a cycle, a lookup spends about N cycles in the block, and a slow
 lookup at the head refuses intake instead of lengthening the queue. The
-limit thus trades rate for latency, and at full load the median sits one
-below the limit on both tables. At 24, ``t_perf_lookup`` 102 runs at 0.9998
+limit thus trades rate for latency. Where the lookups' own latencies often
+reach the limit, the median at full load sits one below it. At 24, ``t_perf_lookup`` 102 runs at 0.9998
 lookups a cycle with a median of 23 cycles, and line 111 (the public-shaped
 table at the reduced size) at 0.9979 with a median of 23. At 22 line 111
 dropped to 0.989 lookups a cycle, and at 26 the medians were 25.
