@@ -68,8 +68,11 @@ The front end is fixed-latency and never stalls. The cycle after acceptance
 ``jl_req`` computes the filter part (hash bits 52:0) for all 48 candidate
 lengths with one prefix-XOR network. H3 is linear, so the hash at length L
 is a fixed term for (family, L) XOR the running XOR of the seed rows of the
-set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
-same cycle as the index result.
+set prefix bits among the first L. The seed matrix fixes the filter-bank
+bits of most rows, so the bank of a candidate length depends only on the
+family, the /16 and the length (see "Bank choice" under "Filter stage"), and
+the network needs nothing special for that. The descriptor reaches ``jl_bf``
+in the same cycle as the index result.
 
 ``jl_bf`` turns every queried length of the lookup into one query and
 puts the queries of all lookups into one stream over 32 lanes, longest
@@ -445,9 +448,9 @@ median on the public-shaped table would be 24, with no margin. The filter
 stage must cut the bank contention among a lookup's own queries, for
 example by choosing a query's bank from the family, the /16 and the length,
 and its word from the full hash, which puts the lengths of one lookup in
-different banks. What that does to the false-positive rate (the routes of a
-busy /16 at one length share a bank) and to the counter layout has not been
-checked.
+different banks. "Bank choice" and "Sizing" under "Filter stage" describe
+that choice and estimate its cost in false positives (the routes of a busy
+/16 at one length share a bank). The counter layout does not change.
 
 The tests of the 1,024-cycle bound (``t_eq4_bound`` and ``t_probe_pool``)
 set ``LKP_LIMIT`` to 128, because the most work queues ahead of a lookup
@@ -1281,6 +1284,43 @@ lane issues its head on its own as soon as the head's bank takes it. So a
 query that waits for a busy bank holds back only the later queries of its
 own lane, and the other 31 lanes go on.
 
+Bank choice
+~~~~~~~~~~~
+
+The filter bank of a query is taken from its family, its /16 and its
+length only, so that the queries of one lookup go to different banks. The
+seed matrix fixes the bank columns (hash bits 4:0) of 55 of its 72 rows:
+the rows of prefix bits 16 to 63 are zero there, the rows of length bits 0
+to 4 hold the identity and those of length bits 5 and 6 are zero. The family
+row and the sixteen rows of the /16 keep their programmed bank bits. For
+every queried length (17 to 64) the whole /16 is part of the key, so
+
+.. code-block:: text
+
+   bank = T(family, top16) XOR L[4:0]
+
+where ``T`` is the H3 bank hash of the family and the top 16 prefix bits.
+The word and the six bit positions still come from all 72 rows, so one H3
+hash of the full key still gives bank, word and bits, and the routes of one
+/16 and length spread over the words of their bank. ``interface.rst``
+("Key and hash") lists the fixed rows.
+
+Every query of a lookup has the same ``T``. The IPv4 lengths 17 to 32 have
+distinct low five bits (17 to 31, then 0), so an IPv4 lookup never puts two
+queries in one bank. The IPv6 lengths ``L`` and ``L + 32`` share a bank, so
+a 48-length lookup puts two queries in each of the banks ``T XOR 17`` to
+``T XOR 31`` and ``T XOR 0`` (lengths 32 and 64) and one in each of
+``T XOR 1`` to ``T XOR 16``. With random banks a 46-length lookup put three
+to five queries into some bank, and that bank's one answer a cycle set the
+lookup's time in the stage. For example, an IPv4 lookup of a /16 with
+``T = 5`` that queries 24, 22 and 20 uses banks 29, 19 and 17.
+
+Lookups of different /16s have unrelated ``T``, so across lookups the
+queries still meet the banks at random. Nothing in the filter stage
+changes for this. ``jl_csr`` holds the fixed bits as constants, and
+``jl_req``, ``jl_prb`` and ``jl_upd`` all hash with its ``csr_seed``, so
+they agree on every key.
+
 Packing
 ~~~~~~~
 
@@ -1631,6 +1671,65 @@ The lanes and bank queues hold every waiting query, at about 3.5 cells a
 stored bit in the lanes and 8 in the bank queues, so their sizes trade
 rate against the cell cap. We take two ports a bank by lane parity,
 six-entry queues, sixteen lane rows and 64 entries of sixteen slots.
+
+Bank load. Because every route of one /16 and length sits in one bank (see
+"Bank choice"), a busy /16 raises the route load of its banks and with it
+their false-positive rate. A false positive costs one hash-table probe,
+which compares the full key, so the answer never changes, only the work. We
+estimated the cost on the public-shaped table with a script that is not a
+make target and not in the repository. It draws the full-size table as the
+table builder does (``route_lengths_public.txt`` with its spread lines, 70%
+nesting, 98.2% of 524,288 routes placed), gives each route above /16 its
+bank from the default seed matrix, and takes each bank's false-positive rate
+as that of 4,096 64-bit words with six bits a route and Poisson word loads.
+It then draws 200,000 lookups as ``t_perf_lookup`` does (either family with
+equal chance, 85% under an installed route) and predicts their probes per
+matching lookup with equation (3), as ``t_perf_lookup`` does (see
+``verification.rst``). Five draws of the table gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - random bank
+     - bank from /16 and length
+   * - routes above /16 per bank (mean about 15,650): busiest
+     - mean
+     - 1.33 to 1.69 times the mean (1.48 on the first draw)
+   * - false-positive rate of the busiest bank
+     - 0.00325
+     - 0.0083 to 0.0181 (0.0119)
+   * - false-positive rate of the least loaded bank
+     - 0.00325
+     - 0.0016 to 0.0018
+   * - false-positive rate per negative query, over the drawn lookups
+     - 0.00325
+     - 0.00346 to 0.00358
+   * - hash probes per matching lookup, predicted
+     - 0.939 to 0.949
+     - 0.0015 to 0.0025 more on the same draw
+   * - queries a cycle of the busiest bank at one lookup a cycle
+     - 0.56
+     - 0.61 to 0.63 (mean 0.56)
+
+The busiest banks are those of the largest IPv6 /16s, whose /48s alone hold
+4,000 to 9,000 routes. The rate per query rises less than the busiest bank's
+rate because the least loaded banks gain back part of it. Added to the 0.9453
+probes per matching lookup that ``make perf`` measured (``t_perf_lookup``
+207), the estimate gives about 0.947 to 0.948, against the target of 1.02.
+The measured figure with this bank choice will come from the same test.
+
+A /16 with very many routes at one length is the worst case. An IPv4 /16 can
+hold 65,536 /32s, and on top of a mean share its bank then carries about
+81,000 routes, 20 a word, and tests positive for about 37% of its negative
+queries. A table of only IPv6 /48s under one /16 would put every route in
+one bank, and every query to that bank would test positive, with its
+counters saturated. Answers stay correct in both cases, because each
+positive is a probe that compares the full key. Only lookups of that /16 or
+of the other /16s whose queries share the bank pay the extra probes, and the
+probe-work credits and the 1,024-cycle bound already allow every queried
+length to be positive (``t_eq4_bound``). The hash table is not affected,
+because its bank and bucket bits come from the full key.
 
 Latency
 ~~~~~~~

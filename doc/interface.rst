@@ -434,7 +434,8 @@ either order.
      - SEED_DATA0
      - RW
      - row 0
-     - write: stage bits 31:0; read: bits 31:0 of the selected row
+     - write: stage bits 31:0; read: bits 31:0 of the selected row as
+       used, fixed bank bits included
    * - 0x048
      - SEED_DATA1
      - RW
@@ -481,6 +482,8 @@ either order.
 A commit to SEED_DATA2 is refused with SLVERR, and the seeds are unchanged,
 unless LOOKUP_EN and UPDATE_EN are both 0 and ENGINE_BUSY is 0. The reset
 value of the seed matrix is a fixed table, readable through the window.
+In the rows whose bank bits are fixed (see "Key and hash") a commit ignores
+the written bits 4:0, and the window reads back the fixed values.
 SEED_ROW values 72 to 127 select no row: the data registers read 0 and a
 commit is ignored with OKAY.
 Changing a seed makes the table contents undefined until the next
@@ -753,6 +756,38 @@ of seed row ``i``. The 87 hash bits are used as follows.
      - bank offset; 0 is read as 1. Bank B is bank A XOR the offset
    * - 86:73
      - bucket in bank B (low HT_BUCKET_AW bits)
+
+The filter-bank bits (hash bits 4:0) of most seed rows are fixed, so that
+the bank of a key depends only on its family, its top 16 prefix bits and its
+length. The other bits of every row are programmed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed rows
+     - key bits
+     - bits 4:0 of the row
+   * - 0 to 47
+     - prefix bits 16 to 63 (key bits 47:0)
+     - 0
+   * - 48 to 63
+     - prefix bits 0 to 15 (``top16``, key bits 63:48)
+     - programmed
+   * - 64 to 68
+     - length bits 0 to 4
+     - row ``64 + i`` holds ``1 << i``
+   * - 69, 70
+     - length bits 5 and 6
+     - 0
+   * - 71
+     - family
+     - programmed
+
+The filter bank of a key of length 16 to 64 is therefore the XOR of bits 4:0
+of row 71 (when the family is IPv6) and of rows 48 to 63 (for the set bits
+of ``top16``), XORed with bits 4:0 of the length. Routes of one family,
+``top16`` and length are all in one bank, and lengths ``L`` and ``L + 32``
+share a bank.
 
 Where things are stored
 ~~~~~~~~~~~~~~~~~~~~~~~
