@@ -3,7 +3,8 @@
 // write is performed in the cycle after both are held, and a read is
 // decoded from its captured address into a registered read data. The seed
 // matrix sits here in flops and is written one row at a time through the
-// staged window. The error log and statistics counters live in submodules.
+// staged window, except the fixed filter-bank bits, which are constants. The
+// error log and statistics counters live in submodules.
 module jl_csr (
     input wire clk,
     input wire rst_n,
@@ -156,6 +157,7 @@ module jl_csr (
   localparam SEED_ROWS = JL_KEY_W;
   localparam SEED_ROW_W = 7;
   localparam SEED_HI_W = JL_HASH_W - 64;
+  localparam SEED_BANK_W = JL_BF_BANK_W;
   localparam FCNT_LOW = 5;
   localparam LCNT_LOW = 8;
 
@@ -213,7 +215,9 @@ module jl_csr (
   reg [31:0] csr_seed_stage0_q;
   reg [31:0] csr_seed_stage1_q;
   reg [SEED_HI_W-1:0] csr_seed_stage2_q;
-  reg [JL_SEED_W-1:0] csr_seed_q;
+  wire [JL_SEED_W-1:0] csr_seed_rows;
+  wire [JL_HASH_W-1:0] csr_seed_commit_data;
+  wire csr_seed_commit;
   reg [JL_HASH_W-1:0] csr_seed_sel_q;
   reg [JL_HASH_W-1:0] csr_seed_sel_d;
   wire csr_stats_clear;
@@ -464,19 +468,48 @@ module jl_csr (
   end
 
   // seed matrix
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_seed_q <= JL_SEED_DEFAULT;
-    end else if (csr_wr_exec && (csr_aw_addr_q == RA_SEED_DATA2) && csr_seed_open) begin
-      for (r = 0; r < SEED_ROWS; r = r + 1) begin
-        if (csr_seed_row_q == r[SEED_ROW_W-1:0]) begin
-          csr_seed_q[r*JL_HASH_W+:JL_HASH_W] <= {
-            csr_wr_merged[SEED_HI_W-1:0], csr_seed_stage1_q, csr_seed_stage0_q
-          };
+  assign csr_seed_commit = csr_wr_exec && (csr_aw_addr_q == RA_SEED_DATA2) && csr_seed_open;
+  assign csr_seed_commit_data = {
+    csr_wr_merged[SEED_HI_W-1:0], csr_seed_stage1_q, csr_seed_stage0_q
+  };
+
+  // Rows outside JL_SEED_BANK_FREE keep no flops for their bank bits. A commit
+  // drops the written bank bits of such a row, and the row reads back the
+  // constant that every hash unit sees.
+  genvar row;
+  generate
+    for (row = 0; row < SEED_ROWS; row = row + 1) begin : g_seed
+      localparam [SEED_ROW_W-1:0] ROW_INDEX = row;
+
+      if (JL_SEED_BANK_FREE[row]) begin : g_bank_free
+        reg [JL_HASH_W-1:0] csr_seed_row_bits_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            csr_seed_row_bits_q <= JL_SEED_DEFAULT[row*JL_HASH_W+:JL_HASH_W];
+          end else if (csr_seed_commit && (csr_seed_row_q == ROW_INDEX)) begin
+            csr_seed_row_bits_q <= csr_seed_commit_data;
+          end
         end
+
+        assign csr_seed_rows[row*JL_HASH_W+:JL_HASH_W] = csr_seed_row_bits_q;
+      end else begin : g_bank_fixed
+        reg [JL_HASH_W-1:SEED_BANK_W] csr_seed_row_bits_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            csr_seed_row_bits_q <= JL_SEED_DEFAULT[row*JL_HASH_W+SEED_BANK_W+:JL_HASH_W-SEED_BANK_W];
+          end else if (csr_seed_commit && (csr_seed_row_q == ROW_INDEX)) begin
+            csr_seed_row_bits_q <= csr_seed_commit_data[JL_HASH_W-1:SEED_BANK_W];
+          end
+        end
+
+        assign csr_seed_rows[row*JL_HASH_W+:JL_HASH_W] = {
+          csr_seed_row_bits_q, JL_SEED_BANK_FIXED[row*SEED_BANK_W+:SEED_BANK_W]
+        };
       end
     end
-  end
+  endgenerate
 
   // Lookup limit with its floor applied, registered so that jl_req compares
   // two flops on its way to s_lkp_tready. A write takes effect a cycle later.
@@ -493,7 +526,7 @@ module jl_csr (
     csr_seed_sel_d = {JL_HASH_W{1'b0}};
     for (r = 0; r < SEED_ROWS; r = r + 1) begin
       if (csr_seed_row_q == r[SEED_ROW_W-1:0]) begin
-        csr_seed_sel_d = csr_seed_q[r*JL_HASH_W+:JL_HASH_W];
+        csr_seed_sel_d = csr_seed_rows[r*JL_HASH_W+:JL_HASH_W];
       end
     end
   end
@@ -594,7 +627,7 @@ module jl_csr (
   assign csr_lkp_limit = csr_lkp_limit_clamped_q;
   assign csr_fcnt_base = {csr_fcnt_base_q, {FCNT_LOW{1'b0}}};
   assign csr_lcnt_base = {csr_lcnt_base_q, {LCNT_LOW{1'b0}}};
-  assign csr_seed = csr_seed_q;
+  assign csr_seed = csr_seed_rows;
   assign irq = csr_irq_q;
 
   jl_csr_log u_log (

@@ -102,6 +102,14 @@ localparam JL_BF_BIT_W = 6;
 localparam JL_BF_K = 6;
 localparam JL_BF_WORD_AW_MAX = 12;
 
+// Filter-bank bits (hash bits 4:0) of the seed rows. Only the family row and
+// the top 16 prefix rows are programmed there, so that a key's bank follows
+// its family, /16 and length. Length bits 0 to 4 map to bank bits 0 to 4.
+localparam [JL_KEY_W-1:0] JL_SEED_BANK_FREE = {1'b1, 7'd0, 16'hFFFF, 48'd0};
+localparam [JL_KEY_W*JL_BF_BANK_W-1:0] JL_SEED_BANK_FIXED = {
+  {3{5'd0}}, 5'd16, 5'd8, 5'd4, 5'd2, 5'd1, {64{5'd0}}
+};
+
 // filter stage: query stream, lanes, bank queues and reassembly ring
 localparam JL_BF_LANES = 32;
 localparam JL_BF_LANE_ROWS = 16;
