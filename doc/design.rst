@@ -1316,7 +1316,12 @@ lookup's time in the stage. For example, an IPv4 lookup of a /16 with
 ``T = 5`` that queries 24, 22 and 20 uses banks 29, 19 and 17.
 
 Lookups of different /16s have unrelated ``T``, so across lookups the
-queries still meet the banks at random. Nothing in the filter stage
+queries still meet the banks at random. Lookups of one /16 all use the same
+banks, one query a lookup in each of its lengths' banks and two where both
+``L`` and ``L + 32`` are queried. A stream of lookups of a single /16 whose
+lengths include such a pair (32 and 64, for example) is therefore held to
+0.5 lookups a cycle by that bank. The lookup rate targets are set for
+lookups spread over many /16s, as the performance tests draw them. Nothing in the filter stage
 changes for this. ``jl_csr`` holds the fixed bits as constants, and
 ``jl_req``, ``jl_prb`` and ``jl_upd`` all hash with its ``csr_seed``, so
 they agree on every key.
@@ -1722,7 +1727,11 @@ The measured figure with this bank choice will come from the same test.
 A /16 with very many routes at one length is the worst case. An IPv4 /16 can
 hold 65,536 /32s, and on top of a mean share its bank then carries about
 81,000 routes, 20 a word, and tests positive for about 37% of its negative
-queries. A table of only IPv6 /48s under one /16 would put every route in
+queries. The same script with such a /16 in place of 65,536 other routes of
+the public-shaped table (one draw) put 79,000 routes in that bank, gave 52%
+of the lookups a query there and predicted 1.008 probes per matching lookup,
+below the target of 1.02 but with little margin. Two such /16s whose banks
+meet would exceed it. A table of only IPv6 /48s under one /16 would put every route in
 one bank, and every query to that bank would test positive, with its
 counters saturated. Answers stay correct in both cases, because each
 positive is a probe that compares the full key. Only lookups of that /16 or
