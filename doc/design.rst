@@ -1730,8 +1730,9 @@ hold 65,536 /32s, and on top of a mean share its bank then carries about
 queries. The same script with such a /16 in place of 65,536 other routes of
 the public-shaped table (one draw) put 79,000 routes in that bank, gave 52%
 of the lookups a query there and predicted 1.008 probes per matching lookup,
-below the target of 1.02 but with little margin. Two such /16s whose banks
-meet would exceed it. A table of only IPv6 /48s under one /16 would put every route in
+below the target of 1.02 but with little margin. Two such /16s in one bank
+were not estimated. Their extra probes would be roughly twice as many, which
+passes the target. A table of only IPv6 /48s under one /16 would put every route in
 one bank, and every query to that bank would test positive, with its
 counters saturated. Answers stay correct in both cases, because each
 positive is a probe that compares the full key. Only lookups of that /16 or
