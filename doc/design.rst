@@ -70,7 +70,8 @@ lengths with one prefix-XOR network. H3 is linear, so the hash at length L
 is a fixed term for (family, L) XOR the running XOR of the seed rows of the
 set prefix bits among the first L. The seed matrix fixes the filter-bank
 bits of most rows, so the bank of a candidate length depends only on the
-family, the /16 and the length (see "Bank choice" under "Filter stage"), and
+family, the top 21 prefix bits kept by the length and the length (see "Bank
+choice" under "Filter stage"), and
 the network needs nothing special for that. The descriptor reaches ``jl_bf``
 in the same cycle as the index result.
 
@@ -449,8 +450,8 @@ stage must cut the bank contention among a lookup's own queries, for
 example by choosing a query's bank from the family, the /16 and the length,
 and its word from the full hash, which puts the lengths of one lookup in
 different banks. "Bank choice" and "Sizing" under "Filter stage" describe
-that choice and estimate its cost in false positives (the routes of a busy
-/16 at one length share a bank). The counter layout does not change.
+that choice and estimate its cost in false positives (the routes of one
+/21 at one length share a bank). The counter layout does not change.
 
 The tests of the 1,024-cycle bound (``t_eq4_bound`` and ``t_probe_pool``)
 set ``LKP_LIMIT`` to 128, because the most work queues ahead of a lookup
@@ -1287,44 +1288,87 @@ own lane, and the other 31 lanes go on.
 Bank choice
 ~~~~~~~~~~~
 
-The filter bank of a query is taken from its family, its /16 and its
-length only, so that the queries of one lookup go to different banks. The
-seed matrix fixes the bank columns (hash bits 4:0) of 55 of its 72 rows:
-the rows of prefix bits 16 to 63 are zero there, the rows of length bits 0
-to 4 hold the identity and those of length bits 5 and 6 are zero. The family
-row and the sixteen rows of the /16 keep their programmed bank bits. For
-every queried length (17 to 64) the whole /16 is part of the key, so
+The filter bank of a query is taken from its family, its length and the top
+21 bits of its prefix as far as the length keeps them, so that the queries
+of one lookup go to different banks. The seed matrix fixes the bank columns
+(hash bits 4:0) of 50 of its 72 rows: the rows of prefix bits 21 to 63 are
+zero there, the rows of length bits 0 to 4 hold the identity, and the rows
+of length bits 5 and 6 hold 16 and 5. The family row and the 21 rows of
+prefix bits 0 to 20 keep their programmed bank bits. Every queried length
+(17 to 64) keeps the whole /16 in the key, so
 
 .. code-block:: text
 
-   bank = T(family, top16) XOR L[4:0]
+   bank = T(family, prefix bits 0 to min(L, 21) - 1) XOR f(L)
+   f(L) = L[4:0] XOR (L[5] ? 16 : 0) XOR (L[6] ? 5 : 0)
 
-where ``T`` is the H3 bank hash of the family and the top 16 prefix bits.
-The word and the six bit positions still come from all 72 rows, so one H3
-hash of the full key still gives bank, word and bits, and the routes of one
-/16 and length spread over the words of their bank. ``interface.rst``
-("Key and hash") lists the fixed rows.
+where ``T`` is the H3 bank hash of the family and those prefix bits. The
+word and the six bit positions still come from all 72 rows, so one H3 hash
+of the full key still gives bank, word and bits. ``interface.rst`` ("Key
+and hash") lists the fixed rows.
 
-Every query of a lookup has the same ``T``. The IPv4 lengths 17 to 32 have
-distinct low five bits (17 to 31, then 0), so an IPv4 lookup never puts two
-queries in one bank. The IPv6 lengths ``L`` and ``L + 32`` share a bank, so
-a 48-length lookup puts two queries in each of the banks ``T XOR 17`` to
-``T XOR 31`` and ``T XOR 0`` (lengths 32 and 64) and one in each of
-``T XOR 1`` to ``T XOR 16``. With random banks a 46-length lookup put three
-to five queries into some bank, and that bank's one answer a cycle set the
-lookup's time in the stage. For example, an IPv4 lookup of a /16 with
-``T = 5`` that queries 24, 22 and 20 uses banks 29, 19 and 17.
+The queries of a lookup at lengths 21 to 64 all have the same ``T``, which
+we call ``T21``. ``f`` maps the lengths as follows.
 
-Lookups of different /16s have unrelated ``T``, so across lookups the
-queries still meet the banks at random. Lookups of one /16 all use the same
-banks, one query a lookup in each of its lengths' banks and two where both
-``L`` and ``L + 32`` are queried. A stream of lookups of a single /16 whose
-lengths include such a pair (32 and 64, for example) is therefore held to
-0.5 lookups a cycle by that bank. The lookup rate targets are set for
-lookups spread over many /16s, as the performance tests draw them. Nothing in the filter stage
-changes for this. ``jl_csr`` holds the fixed bits as constants, and
-``jl_req``, ``jl_prb`` and ``jl_upd`` all hash with its ``csr_seed``, so
-they agree on every key.
+.. list-table::
+   :header-rows: 1
+
+   * - lengths
+     - ``f(L)``
+   * - 17 to 31
+     - 17 to 31
+   * - 32
+     - 16
+   * - 33 to 47
+     - 17 to 31 (``L - 16``)
+   * - 48
+     - 0
+   * - 49 to 63
+     - 1 to 15 (``L - 48``)
+   * - 64
+     - 5
+
+The IPv4 lengths 17 to 32 get 16 distinct values, so an IPv4 lookup puts at
+most one of its queries of length 21 or more in a bank. The IPv6 lengths
+share a value in the pairs ``(L, L + 16)`` for ``L`` from 17 to 31 and in
+the pair (53, 64), sixteen pairs in all. A lookup that queries every length
+from 21 to 64 therefore puts two queries in each of the banks ``T21 XOR 21``
+to ``T21 XOR 31`` and ``T21 XOR 5``, and one in each of the others. The
+heavy IPv6 lengths of the public-shaped table (48, 32, 44, 40, 36, 29, 56
+and 64) go to ``T21 XOR`` 0, 16, 28, 24, 20, 29, 8 and 5, all different.
+With ``f(L) = L[4:0]`` the pairs were ``(L, L + 32)``, and a stream of one
+/16 querying both 32 and 64 ran at 0.5 lookups a cycle. With random banks a
+46-length lookup put three to five queries into some bank, and that bank's
+one answer a cycle set the lookup's time in the stage.
+
+The lengths 17 to 20 keep only part of prefix bits 16 to 20, so each has
+its own ``T``, which differs from ``T21`` by the bank bits of the rows of
+its cleared prefix bits that are set in the address. Such a query lands in
+a bank unrelated to the lookup's other queries, unless those bits of the
+address are zero. This is the price of the spread below. A lookup that
+queries some of the lengths 17 to 20 can put one more query into a bank
+that already has one or two, and at worst all four into one bank that
+already has two. For
+example, an IPv4 lookup with ``T21 = 5`` that queries 24 and 22 uses banks
+29 and 19, and its query of 20 uses bank 17 when address bit 20 is clear and
+``17 XOR b`` otherwise, where ``b`` is the bank bits of row 43.
+
+Lookups of different /21s have unrelated ``T21``, so across lookups the
+queries still meet the banks at random. Lookups of one /21 use the same
+banks for their lengths of 21 or more, one query a lookup in each of those
+lengths' banks and two where both lengths of a pair are queried. A stream
+of lookups of a single /21 that queries both lengths of a pair is
+therefore held to 0.5 lookups a cycle by that bank. The lookup rate
+targets are set for lookups spread over many /16s, as the performance tests
+draw them. Nothing in the filter stage changes for this. ``jl_csr`` holds
+the fixed bits as constants, and ``jl_req``, ``jl_prb`` and ``jl_upd`` all
+hash with its ``csr_seed``, so they agree on every key.
+
+The bank bits of rows 43 to 47 spread the routes of one /16 and length of
+21 or more over the banks by prefix bits 16 to 20. The default seed has
+them linearly independent, so the 32 values of those bits give 32
+different ``T21`` for one /16. A programmed seed should keep them so.
+Otherwise the spread is smaller, but the answers do not change.
 
 Packing
 ~~~~~~~

@@ -758,8 +758,9 @@ of seed row ``i``. The 87 hash bits are used as follows.
      - bucket in bank B (low HT_BUCKET_AW bits)
 
 The filter-bank bits (hash bits 4:0) of most seed rows are fixed, so that
-the bank of a key depends only on its family, its top 16 prefix bits and its
-length. The other bits of every row are programmed.
+the bank of a key depends only on its family, its top 21 prefix bits (as far
+as its length keeps them) and its length. The other bits of every row are
+programmed.
 
 .. list-table::
    :header-rows: 1
@@ -767,27 +768,36 @@ length. The other bits of every row are programmed.
    * - seed rows
      - key bits
      - bits 4:0 of the row
-   * - 0 to 47
-     - prefix bits 16 to 63 (key bits 47:0)
+   * - 0 to 42
+     - prefix bits 21 to 63 (key bits 42:0)
      - 0
+   * - 43 to 47
+     - prefix bits 16 to 20 (key bits 47:43)
+     - programmed
    * - 48 to 63
      - prefix bits 0 to 15 (``top16``, key bits 63:48)
      - programmed
    * - 64 to 68
      - length bits 0 to 4
      - row ``64 + i`` holds ``1 << i``
-   * - 69, 70
-     - length bits 5 and 6
-     - 0
+   * - 69
+     - length bit 5
+     - 16 (``5'b10000``)
+   * - 70
+     - length bit 6
+     - 5 (``5'b00101``)
    * - 71
      - family
      - programmed
 
-The filter bank of a key of length 16 to 64 is therefore the XOR of bits 4:0
-of row 71 (when the family is IPv6) and of rows 48 to 63 (for the set bits
-of ``top16``), XORed with bits 4:0 of the length. Routes of one family,
-``top16`` and length are all in one bank, and lengths ``L`` and ``L + 32``
-share a bank.
+The filter bank of a key of length ``L`` from 16 to 64 is therefore
+``T XOR f(L)``. ``T`` is the XOR of bits 4:0 of row 71 (when the family is
+IPv6) and of the rows 43 to 63 of the set key bits, where the key has every
+prefix bit from ``L`` on cleared, so ``T`` is the same for every length of
+21 or more. ``f(L)`` is ``L[4:0] XOR (L[5] ? 16 : 0) XOR (L[6] ? 5 : 0)``.
+Routes of one family, length and top ``min(L, 21)`` prefix bits are all in
+one bank. Of the lengths 17 to 64, only the pairs ``L`` and ``L + 16`` for
+``L`` from 17 to 31, and 53 with 64, have the same ``f(L)``.
 
 Where things are stored
 ~~~~~~~~~~~~~~~~~~~~~~~
