@@ -103,11 +103,13 @@ localparam JL_BF_K = 6;
 localparam JL_BF_WORD_AW_MAX = 12;
 
 // Filter-bank bits (hash bits 4:0) of the seed rows. Only the family row and
-// the top 16 prefix rows are programmed there, so that a key's bank follows
-// its family, /16 and length. Length bits 0 to 4 map to bank bits 0 to 4.
-localparam [JL_KEY_W-1:0] JL_SEED_BANK_FREE = {1'b1, 7'd0, 16'hFFFF, 48'd0};
+// the rows of prefix bits 0 to 20 are programmed there, so that a key's bank
+// follows its family, its top 21 prefix bits and its length. Length bits 0
+// to 4 map to bank bits 0 to 4, and length bits 5 and 6 to 16 and 5, which
+// keeps IPv6 lengths 32 and 64 apart.
+localparam [JL_KEY_W-1:0] JL_SEED_BANK_FREE = {1'b1, 7'd0, 21'h1FFFFF, 43'd0};
 localparam [JL_KEY_W*JL_BF_BANK_W-1:0] JL_SEED_BANK_FIXED = {
-  {3{5'd0}}, 5'd16, 5'd8, 5'd4, 5'd2, 5'd1, {64{5'd0}}
+  5'd0, 5'd5, 5'd16, 5'd16, 5'd8, 5'd4, 5'd2, 5'd1, {64{5'd0}}
 };
 
 // filter stage: query stream, lanes, bank queues and reassembly ring
