@@ -3,8 +3,8 @@
 // with the fixed filter-bank bits in place
 localparam [JL_SEED_W-1:0] JL_SEED_DEFAULT = {
   87'h3ef575921f7dcc569375df,  // row 71
-  87'h28d4e41420f3bad7bd3c40,  // row 70
-  87'h40b93bc912363d0a201680,  // row 69
+  87'h28d4e41420f3bad7bd3c45,  // row 70
+  87'h40b93bc912363d0a201690,  // row 69
   87'h6c4e7356228c979adc6a30,  // row 68
   87'h3f33f5e22cded1609510c8,  // row 67
   87'h7496ba848fc96188039104,  // row 66
@@ -26,11 +26,11 @@ localparam [JL_SEED_W-1:0] JL_SEED_DEFAULT = {
   87'h678dc44ed47a046bccb3df,  // row 50
   87'h7d3fdf282dfb221a63d260,  // row 49
   87'h13449cd708d16f0f8fc515,  // row 48
-  87'h59e352c65227b30d02c400,  // row 47
-  87'h0dfec6b4d7e475299c94a0,  // row 46
-  87'h3c2b2464bcaea9aa9c1a60,  // row 45
-  87'h56b9542358318fc8b1c120,  // row 44
-  87'h114161c2755667ec951ba0,  // row 43
+  87'h59e352c65227b30d02c410,  // row 47
+  87'h0dfec6b4d7e475299c94bb,  // row 46
+  87'h3c2b2464bcaea9aa9c1a72,  // row 45
+  87'h56b9542358318fc8b1c126,  // row 44
+  87'h114161c2755667ec951ba3,  // row 43
   87'h01dc44944494f8c3984ee0,  // row 42
   87'h4ffc2d4b7482f630c8c880,  // row 41
   87'h14ff547a275366156a83a0,  // row 40
