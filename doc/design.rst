@@ -1078,6 +1078,24 @@ its pack register query directly, so a query can issue in the cycle after
 it was packed. The lanes also compute the oldest position, from their head
 positions, registered, and the credit return from its advance.
 
+The row of a query follows from its stream position: position ``n`` is held
+in row ``(n / 32) mod BF_LANE_ROWS`` of lane ``n mod 32``, because every
+position of the stream is used and each lane is written in order from row
+0 after reset. The two queries a lane takes in one cycle therefore go to
+two adjacent rows, one even and one odd. We keep the rows as an even and an
+odd half, and each lane swaps its pair once, by the parity of its write
+row, so that every row is loaded from one source only. This takes the
+two-way choice out of all 16 rows and leaves one in front of each half.
+
+The head row is selected by the one-hot read pointer alone, and the
+lane's empty flag then picks between that row and the pack register, so
+the empty flag loads one two-way choice a bit rather than every row. Each
+lane also keeps the bank of its head row in a register of its own (five
+bits), loaded at the end of each cycle from the row that will be read next,
+or from the pack register when that row is being written. The issue stage
+orders the heads by these registers and the pack register's bank bits, and
+the full head is needed only for the staging register.
+
 Issue
 ~~~~~
 
@@ -1095,6 +1113,12 @@ always moves on. The oldest position is registered, so after it moves the
 order starts from the old lane for one cycle, and the new oldest query
 comes first a cycle later.
 
+A port's valid bit does not wait for the lane that wins it. Port ``p``
+of bank ``b`` is valid when any head of parity ``p`` goes to bank ``b`` and
+the bank has room for two, or room for one and the first head at the bank
+is of parity ``p``. The order decides only which lane feeds the port and is
+popped.
+
 A bank's two ports serve fixed halves of the lanes, so a bank whose two
 heads are both in even lanes takes one of them a cycle. The cycle model
 shows a loss of 0.002 lookups a cycle from this against two ports open to
@@ -1105,7 +1129,13 @@ The stage keeps a room count per bank (0 to ``BF_QDEPTH``), less the
 queries issued and plus the entry the bank freed, which reaches it one
 cycle late. Because the count also holds the staged queries and that late
 entry, a bank queue is never offered more than it can hold, and the
-checker asserts that it never holds more than ``BF_QDEPTH``.
+checker asserts that it never holds more than ``BF_QDEPTH``. The count
+register lags by one cycle: it takes off the ports staged in the cycle
+before, which are in the staging register, and the room a cycle decides
+on is that register less those ports. Both come from registers, so the
+grants of the cycle load only the staging register and the lane pops, and
+the room is the same, cycle by cycle, as with a count that took the grants
+at once.
 
 Bank
 ~~~~
@@ -1131,6 +1161,36 @@ or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
 writes every word of every bank and blocks reads while it runs. A write
 never changes a group that has been read, because its answers come from
 the held word.
+
+Engine writes
+~~~~~~~~~~~~~
+
+The engine's write request goes to one of 32 banks, and its data would
+otherwise drive the write data pins of every filter RAM from one input.
+``jl_bf`` therefore registers a write before any bank sees it. The banks
+form eight groups of four, and each group has its own copy of the word
+address and data. In a cycle in which ``upd_bf_wr_req`` is high, no
+initialisation runs and no write of the stage is pending or in progress,
+the copy of the group that holds ``upd_bf_wr_bank`` is loaded and the
+write becomes pending. The copies of the other groups keep their old
+contents, so each copy drives only the four banks of its group.
+
+From the next cycle the pending write is offered to its bank, which takes
+it as described under "Bank": in a cycle in which it does not read, or at
+once when it has waited ``JL_HOLD_WAIT`` (16) cycles, counted from the
+first pending cycle. ``bf_upd_wr_done`` is high for one cycle, two cycles
+after the cycle in which the RAM is written. For a request that rises in
+cycle a at an idle bank, the RAM is written in a+1 and ``done`` is high in
+a+3, one cycle later than a write taken straight from the request. The
+request stays up until ``done``, so the word is written inside the request
+level, as the quiet interval of "Identical lookups" and the engine's fence
+require, and ``done`` still means that the RAM holds the new word.
+
+Initialisation is unchanged: ``upd_bf_init_req`` starts a run that writes
+word 0 to the last word of every bank, one word a cycle, and blocks reads
+while it runs, and ``bf_upd_init_done`` follows the last write by two
+cycles. A write request that arrives during initialisation waits for it to
+end.
 
 Reassembly
 ~~~~~~~~~~
