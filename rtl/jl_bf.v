@@ -169,14 +169,15 @@ module jl_bf #(
   );
 
   // lanes
-  wire [        LANES-1:0] bf_head_valid;
-  wire [LANES*QUERY_W-1:0] bf_head_query;
-  wire [        LANES-1:0] bf_head_pop;
-  wire [              4:0] bf_oldest_lane;
-  wire [              8:0] bf_lane_qcredit;
+  wire [             LANES-1:0] bf_head_valid;
+  wire [     LANES*QUERY_W-1:0] bf_head_query;
+  wire [LANES*JL_BF_BANK_W-1:0] bf_head_bank;
+  wire [             LANES-1:0] bf_head_pop;
+  wire [                   4:0] bf_oldest_lane;
+  wire [                   8:0] bf_lane_qcredit;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LANES*COUNT_W-1:0] bf_lane_count;
+  wire [     LANES*COUNT_W-1:0] bf_lane_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jl_bf_lanes #(
@@ -191,6 +192,7 @@ module jl_bf #(
       .in_wpos      (bf_pk_wpos),
       .head_valid   (bf_head_valid),
       .head_query   (bf_head_query),
+      .head_bank    (bf_head_bank),
       .head_pop     (bf_head_pop),
       .oldest_lane_q(bf_oldest_lane),
       .qcredit_ret  (bf_lane_qcredit),
@@ -217,6 +219,7 @@ module jl_bf #(
       .rst_n      (rst_n),
       .head_valid (bf_head_valid),
       .head_query (bf_head_query),
+      .head_bank  (bf_head_bank),
       .oldest_lane(bf_oldest_lane),
       .head_pop   (bf_head_pop),
       .bank_freed (bf_freed),
@@ -261,14 +264,24 @@ module jl_bf #(
     end
   end
 
-  // engine word writes
-  reg  [            1:0] bf_wr_state_q;
-  reg  [     WAIT_W-1:0] bf_wr_wait_q;
-  wire                   bf_wr_active;
-  wire                   bf_wr_urgent;
-  wire [JL_BF_BANKS-1:0] bf_wr_claim;
+  // Engine word writes. A write is first loaded into the copy of its group
+  // of banks, so that each copy of the word and data drives only the RAMs of
+  // four banks. The other groups keep their copies, which also keeps the
+  // copies apart in synthesis.
+  localparam WR_GROUPS = JL_BF_BANKS >> JL_BF_WR_GROUP_AW;
+  localparam WR_GROUP_W = JL_BF_BANK_W - JL_BF_WR_GROUP_AW;
 
-  assign bf_wr_active = upd_bf_wr_req && (bf_wr_state_q == WR_IDLE) &&
+  reg  [                       1:0] bf_wr_state_q;
+  reg  [                WAIT_W-1:0] bf_wr_wait_q;
+  reg  [             WR_GROUPS-1:0] bf_wr_pend_q;
+  reg  [          JL_BF_BANK_W-1:0] bf_wr_bank_q;
+  reg  [  WR_GROUPS*BF_WORD_AW-1:0] bf_wr_word_q;
+  reg  [WR_GROUPS*JL_BF_WORD_W-1:0] bf_wr_data_q;
+  wire                              bf_wr_take;
+  wire                              bf_wr_urgent;
+  wire [           JL_BF_BANKS-1:0] bf_wr_claim;
+
+  assign bf_wr_take = upd_bf_wr_req && (bf_wr_state_q == WR_IDLE) && (bf_wr_pend_q == {WR_GROUPS{1'b0}}) &&
       (bf_init_state_q == INIT_IDLE);
   assign bf_wr_urgent = (bf_wr_wait_q >= WAIT_LIMIT);
 
@@ -276,15 +289,23 @@ module jl_bf #(
     if (!rst_n) begin
       bf_wr_state_q  <= WR_IDLE;
       bf_wr_wait_q   <= {WAIT_W{1'b0}};
+      bf_wr_pend_q   <= {WR_GROUPS{1'b0}};
       bf_upd_wr_done <= 1'b0;
     end else begin
       bf_upd_wr_done <= (bf_wr_state_q == WR_WRITE);
+      for (g = 0; g < WR_GROUPS; g = g + 1) begin
+        if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
+          bf_wr_pend_q[g] <= 1'b1;
+        end else if (|bf_wr_claim) begin
+          bf_wr_pend_q[g] <= 1'b0;
+        end
+      end
       case (bf_wr_state_q)
         WR_IDLE: begin
           if (|bf_wr_claim) begin
             bf_wr_state_q <= WR_WRITE;
             bf_wr_wait_q  <= {WAIT_W{1'b0}};
-          end else if (bf_wr_active && !bf_wr_urgent) begin
+          end else if ((bf_wr_pend_q != {WR_GROUPS{1'b0}}) && !bf_wr_urgent) begin
             bf_wr_wait_q <= bf_wr_wait_q + 1'b1;
           end
         end
@@ -292,6 +313,19 @@ module jl_bf #(
         // the request is still up in the done cycle, so skip that cycle
         default:  bf_wr_state_q <= WR_IDLE;
       endcase
+    end
+  end
+
+  // write copies, read only while pending
+  always @(posedge clk) begin
+    if (bf_wr_take) begin
+      bf_wr_bank_q <= upd_bf_wr_bank;
+    end
+    for (g = 0; g < WR_GROUPS; g = g + 1) begin
+      if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
+        bf_wr_word_q[g*BF_WORD_AW+:BF_WORD_AW] <= upd_bf_wr_word;
+        bf_wr_data_q[g*JL_BF_WORD_W+:JL_BF_WORD_W] <= upd_bf_wr_data;
+      end
     end
   end
 
@@ -327,10 +361,10 @@ module jl_bf #(
           .in_word    (bf_stg_word[gb*2*BF_WORD_AW+:2*BF_WORD_AW]),
           .in_bits    (bf_stg_bits[gb*2*BITS_W+:2*BITS_W]),
           .in_tag     (bf_stg_tag[gb*2*TAG_W+:2*TAG_W]),
-          .wr_req     (bf_wr_active && (upd_bf_wr_bank == gb)),
+          .wr_req     (bf_wr_pend_q[gb>>JL_BF_WR_GROUP_AW] && (bf_wr_bank_q == gb)),
           .wr_urgent  (bf_wr_urgent),
-          .wr_word    (upd_bf_wr_word),
-          .wr_data    (upd_bf_wr_data),
+          .wr_word    (bf_wr_word_q[(gb>>JL_BF_WR_GROUP_AW)*BF_WORD_AW+:BF_WORD_AW]),
+          .wr_data    (bf_wr_data_q[(gb>>JL_BF_WR_GROUP_AW)*JL_BF_WORD_W+:JL_BF_WORD_W]),
           .wr_claim   (bf_wr_claim[gb]),
           .init_go    (bf_init_go),
           .init_addr  (bf_init_addr_q),

@@ -106,6 +106,8 @@ localparam JL_BF_WORD_AW_MAX = 12;
 localparam JL_BF_LANES = 32;
 localparam JL_BF_LANE_ROWS = 16;
 localparam JL_BF_QDEPTH = 6;
+// an engine write copy serves 2^JL_BF_WR_GROUP_AW banks
+localparam JL_BF_WR_GROUP_AW = 2;
 localparam JL_BF_RA_AW = 6;
 localparam JL_BF_RA_SLOTS = 16;
 localparam JL_BF_RA_SLOT_W = 4;
