@@ -1,9 +1,11 @@
 // Filter lane queues. Lane l holds the queries of stream positions l mod 32
 // in order, takes up to two of them a cycle from the pack register and
 // offers its oldest as head, or the pack register query directly when it is
-// empty. The oldest unissued position of the stream is found from the number
-// of queries each lane holds, and its advance is returned as query credits
-// in the same cycle.
+// empty. A query's row is its stream position over 32, so the two queries
+// of a cycle go to an even and an odd row, and each half of the rows is
+// written from one source. The oldest unissued position of the stream is
+// found from the number of queries each lane holds, and its advance is
+// returned as query credits in the same cycle.
 module jl_bf_lanes #(
     parameter ROWS  = 16,
     parameter POS_W = 10
@@ -22,6 +24,7 @@ module jl_bf_lanes #(
 
     output wire [       31:0] head_valid,
     output wire [(32*63)-1:0] head_query,
+    output wire [ (32*5)-1:0] head_bank,
     input  wire [       31:0] head_pop,
 
     output reg  [       4:0] oldest_lane_q,
@@ -29,11 +32,19 @@ module jl_bf_lanes #(
     output wire [(32*5)-1:0] lane_count
 );
 
+  // the shared list holds every unit's constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "jl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam LANES = 32;
   localparam LANE_W = 5;
   localparam QUERY_W = 63;
   localparam CNT_W = 5;
   localparam HIGH_W = POS_W - LANE_W;
+  localparam HALF = ROWS / 2;
+  localparam BANK_W = JL_BF_BANK_W;
+  localparam BANK_LSB = JL_H_BF_BANK_LSB;
 
   integer                   l;
   integer                   n;
@@ -71,40 +82,82 @@ module jl_bf_lanes #(
   genvar gl;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      reg  [ROWS*QUERY_W-1:0] ln_row_q;
+      reg  [HALF*QUERY_W-1:0] ln_even_q;
+      reg  [HALF*QUERY_W-1:0] ln_odd_q;
       reg  [        ROWS-1:0] ln_wr_q;
       reg  [        ROWS-1:0] ln_rd_q;
       reg  [       CNT_W-1:0] ln_count_q;
       reg                     ln_empty_q;
+      reg  [      BANK_W-1:0] ln_bank_q;
       reg  [       CNT_W-1:0] ln_count_in;
-      reg  [     QUERY_W-1:0] ln_head;
-      reg  [        ROWS-1:0] ln_wr_first;
-      reg  [        ROWS-1:0] ln_wr_second;
+      reg                     ln_wr_odd;
+      reg  [     QUERY_W-1:0] ln_to_even;
+      reg  [     QUERY_W-1:0] ln_to_odd;
+      reg  [        ROWS-1:0] ln_wr;
+      reg  [     QUERY_W-1:0] ln_row_head;
+      reg  [      BANK_W-1:0] ln_row_next_bank;
+      reg  [      BANK_W-1:0] ln_bank_pop;
+      reg  [      BANK_W-1:0] ln_bank_stay;
       wire [     QUERY_W-1:0] ln_query_first;
       wire [     QUERY_W-1:0] ln_query_second;
+      wire [      BANK_W-1:0] ln_bank_first;
+      wire [      BANK_W-1:0] ln_bank_second;
 
       assign ln_query_first  = in_query[gl*QUERY_W+:QUERY_W];
       assign ln_query_second = in_query[(LANES+gl)*QUERY_W+:QUERY_W];
+      assign ln_bank_first   = ln_query_first[BANK_LSB+:BANK_W];
+      assign ln_bank_second  = ln_query_second[BANK_LSB+:BANK_W];
 
-      // Head: the row at the read pointer, or the pack register query of an
-      // empty lane, as one AND-OR over seventeen sources.
+      // Row m is at m / 2 of the even or the odd half. The write row's parity
+      // decides which of the pair goes to which half.
       always @* begin
-        ln_head = {QUERY_W{ln_empty_q}} & ln_query_first;
-        for (m = 0; m < ROWS; m = m + 1) begin
-          ln_head = ln_head | ({QUERY_W{ln_rd_q[m] && !ln_empty_q}} & ln_row_q[m*QUERY_W+:QUERY_W]);
+        ln_wr_odd = 1'b0;
+        for (m = 1; m < ROWS; m = m + 2) begin
+          ln_wr_odd = ln_wr_odd | ln_wr_q[m];
         end
+        ln_to_even = ln_wr_odd ? ln_query_second : ln_query_first;
+        ln_to_odd  = ln_wr_odd ? ln_query_first : ln_query_second;
       end
-
-      assign head_valid[gl] = !ln_empty_q || ln_first[gl];
-      assign head_query[gl*QUERY_W+:QUERY_W] = ln_head;
-      assign ln_count[gl*CNT_W+:CNT_W] = ln_count_q;
 
       // Every query is written, also one that an empty lane issues in the
       // cycle it arrives, whose row the read pointer then skips. The row
       // enables then do not wait for the late pop from the issue stage.
       always @* begin
-        ln_wr_first  = ln_wr_q & {ROWS{ln_first[gl]}};
-        ln_wr_second = {ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]} & {ROWS{ln_second[gl]}};
+        ln_wr = (ln_wr_q & {ROWS{ln_first[gl]}}) |
+            ({ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]} & {ROWS{ln_second[gl]}});
+      end
+
+      // head row by the read pointer, and the bank of the row after it
+      always @* begin
+        ln_row_head = {QUERY_W{1'b0}};
+        ln_row_next_bank = {BANK_W{1'b0}};
+        for (m = 0; m < HALF; m = m + 1) begin
+          ln_row_head = ln_row_head | ({QUERY_W{ln_rd_q[2*m]}} & ln_even_q[m*QUERY_W+:QUERY_W]) |
+              ({QUERY_W{ln_rd_q[2*m+1]}} & ln_odd_q[m*QUERY_W+:QUERY_W]);
+          ln_row_next_bank = ln_row_next_bank |
+              ({BANK_W{ln_rd_q[(2*m+ROWS-1)%ROWS]}} & ln_even_q[m*QUERY_W+BANK_LSB+:BANK_W]) |
+              ({BANK_W{ln_rd_q[2*m]}} & ln_odd_q[m*QUERY_W+BANK_LSB+:BANK_W]);
+        end
+      end
+
+      assign head_valid[gl] = !ln_empty_q || ln_first[gl];
+      assign head_query[gl*QUERY_W+:QUERY_W] = ln_empty_q ? ln_query_first : ln_row_head;
+      assign head_bank[gl*BANK_W+:BANK_W] = ln_empty_q ? ln_bank_first : ln_bank_q;
+      assign ln_count[gl*CNT_W+:CNT_W] = ln_count_q;
+
+      // Bank of the next head row. Without a pop the head row stays, or it
+      // is the first query written to an empty lane. With a pop it is the row
+      // after the head, which this cycle's first or second query writes when
+      // the lane holds fewer than two.
+      always @* begin
+        ln_bank_stay = ln_empty_q ? ln_bank_first : ln_bank_q;
+        if (ln_count_q >= 5'd2) begin
+          ln_bank_pop = ln_row_next_bank;
+        end else if (ln_count_q == 5'd1) begin
+          ln_bank_pop = ln_bank_first;
+        end else begin
+          ln_bank_pop = ln_bank_second;
+        end
       end
 
       // Pointers, count and empty flag. The count with this cycle's writes is
@@ -137,13 +190,15 @@ module jl_bf_lanes #(
         end
       end
 
-      // rows
+      // head bank and rows, read only while the lane holds a query
       always @(posedge clk) begin
-        for (m = 0; m < ROWS; m = m + 1) begin
-          if (ln_wr_first[m]) begin
-            ln_row_q[m*QUERY_W+:QUERY_W] <= ln_query_first;
-          end else if (ln_wr_second[m]) begin
-            ln_row_q[m*QUERY_W+:QUERY_W] <= ln_query_second;
+        ln_bank_q <= head_pop[gl] ? ln_bank_pop : ln_bank_stay;
+        for (m = 0; m < HALF; m = m + 1) begin
+          if (ln_wr[2*m]) begin
+            ln_even_q[m*QUERY_W+:QUERY_W] <= ln_to_even;
+          end
+          if (ln_wr[2*m+1]) begin
+            ln_odd_q[m*QUERY_W+:QUERY_W] <= ln_to_odd;
           end
         end
       end
