@@ -3,7 +3,7 @@
 // order among the lanes of parity p that go to the bank. Both ports issue
 // when the bank has room for two, and with room for one only the port whose
 // head comes first. The ports are registered for the banks, and bank room is
-// kept here as a count per bank.
+// kept here as a count per bank, one cycle behind the staging register.
 module jl_bf_issue #(
     parameter BF_WORD_AW = 12,
     parameter TAG_W = 10,
@@ -14,6 +14,7 @@ module jl_bf_issue #(
 
     input  wire [               31:0] head_valid,
     input  wire [(32*(53+TAG_W))-1:0] head_query,
+    input  wire [         (32*5)-1:0] head_bank,
     input  wire [                4:0] oldest_lane,
     output wire [               31:0] head_pop,
 
@@ -56,8 +57,11 @@ module jl_bf_issue #(
   reg     [              LANES-1:0] is_first_all;
 
   // room and grants
+  reg     [JL_BF_BANKS*SPACE_W-1:0] is_avail;
   reg     [        JL_BF_BANKS-1:0] is_room1;
   reg     [        JL_BF_BANKS-1:0] is_room2;
+  reg     [              NPORT-1:0] is_port_any;
+  reg     [              NPORT-1:0] is_port_first;
   reg     [              LANES-1:0] is_go;
 
   // ports
@@ -67,15 +71,29 @@ module jl_bf_issue #(
   reg     [       NPORT*BITS_W-1:0] is_stg_bits;
   reg     [        NPORT*TAG_W-1:0] is_stg_tag;
   reg     [JL_BF_BANKS*SPACE_W-1:0] is_space_next;
-  reg     [            SPACE_W-1:0] is_room_kept;
 
-  assign space = is_space_q;
+  assign space = is_avail;
   assign head_pop = is_go;
+
+  // Bank room. The count register has not yet taken off the ports staged
+  // in the cycle before, so the room of this cycle is the count less them,
+  // and the grants of this cycle reach the count only through the staging
+  // register.
+  always @* begin
+    for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
+      is_avail[b*SPACE_W+:SPACE_W] = is_space_q[b*SPACE_W+:SPACE_W] -
+          {{(SPACE_W - 1) {1'b0}}, stg_valid_q[2*b]} - {{(SPACE_W - 1) {1'b0}}, stg_valid_q[2*b+1]};
+      is_room1[b] = (is_avail[b*SPACE_W+:SPACE_W] != {SPACE_W{1'b0}});
+      is_room2[b] = (is_avail[b*SPACE_W+1+:SPACE_W-1] != {(SPACE_W - 1) {1'b0}});
+      is_space_next[b*SPACE_W+:SPACE_W] = is_avail[b*SPACE_W+:SPACE_W] +
+          {{(SPACE_W - 1) {1'b0}}, bank_freed[b]};
+    end
+  end
 
   // heads' banks, and the lanes at or after the oldest lane
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
-      is_bank[l*JL_BF_BANK_W+:JL_BF_BANK_W] = head_query[l*QUERY_W+JL_H_BF_BANK_LSB+:JL_BF_BANK_W];
+      is_bank[l*JL_BF_BANK_W+:JL_BF_BANK_W] = head_bank[l*JL_BF_BANK_W+:JL_BF_BANK_W];
       for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
         is_bank_hot[l*JL_BF_BANKS+b] = head_valid[l] &&
             (is_bank[l*JL_BF_BANK_W+:JL_BF_BANK_W] == b[JL_BF_BANK_W-1:0]);
@@ -112,30 +130,30 @@ module jl_bf_issue #(
     end
   end
 
-  // bank room and grants
-  always @* begin
-    for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      is_room1[b] = (is_space_q[b*SPACE_W+:SPACE_W] != {SPACE_W{1'b0}});
-      is_room2[b] = (is_space_q[b*SPACE_W+1+:SPACE_W-1] != {(SPACE_W - 1) {1'b0}});
-    end
-    for (l = 0; l < LANES; l = l + 1) begin
-      is_go[l] = is_first_own[l] &&
-          (((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room2) != {JL_BF_BANKS{1'b0}}) ||
-           (is_first_all[l] &&
-            ((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room1) != {JL_BF_BANKS{1'b0}})));
-    end
-  end
-
   // Ports, port p of bank b at 2b + p, each from the 16 lanes of parity p.
-  // The lane select leaves out the room, which gates only the valid bit of
-  // each port, so the data select starts as soon as the order is known.
+  // A port is valid when any of its lanes has a head for the bank, so the
+  // valid bit waits only for the order at the bank, for room for one. The
+  // lane select leaves out the room, which gates only the valid bit and the
+  // pops.
   always @* begin
     is_sel = {(NPORT * LANES) {1'b0}};
-    is_stg_valid = {NPORT{1'b0}};
+    is_port_any = {NPORT{1'b0}};
+    is_port_first = {NPORT{1'b0}};
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
         is_sel[(2*b+l%2)*LANES+l] = is_bank_hot[l*JL_BF_BANKS+b] && is_first_own[l];
-        is_stg_valid[2*b+l%2] = is_stg_valid[2*b+l%2] || (is_bank_hot[l*JL_BF_BANKS+b] && is_go[l]);
+        is_port_any[2*b+l%2] = is_port_any[2*b+l%2] || is_bank_hot[l*JL_BF_BANKS+b];
+        is_port_first[2*b+l%2] = is_port_first[2*b+l%2] ||
+            (is_bank_hot[l*JL_BF_BANKS+b] && is_first_all[l]);
+      end
+    end
+    for (p = 0; p < NPORT; p = p + 1) begin
+      is_stg_valid[p] = is_port_any[p] && (is_room2[p/2] || (is_room1[p/2] && is_port_first[p]));
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      is_go[l] = 1'b0;
+      for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
+        is_go[l] = is_go[l] || (is_sel[(2*b+l%2)*LANES+l] && is_stg_valid[2*b+l%2]);
       end
     end
     is_stg_word = {(NPORT * BF_WORD_AW) {1'b0}};
@@ -150,22 +168,6 @@ module jl_bf_issue #(
             ({BITS_W{is_sel[p*LANES+l]}} & head_query[l*QUERY_W+JL_H_BF_BIT_LSB+:BITS_W]);
         is_stg_tag[p*TAG_W+:TAG_W] = is_stg_tag[p*TAG_W+:TAG_W] |
             ({TAG_W{is_sel[p*LANES+l]}} & head_query[l*QUERY_W+TAG_LSB+:TAG_W]);
-      end
-    end
-  end
-
-  // Bank room: less this cycle's queries, plus the entry freed a cycle ago.
-  // The three outcomes are formed from the registers, and the late port
-  // valid bits only pick one.
-  always @* begin
-    for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      is_room_kept = is_space_q[b*SPACE_W+:SPACE_W] + {{(SPACE_W - 1) {1'b0}}, bank_freed[b]};
-      if (is_stg_valid[2*b] && is_stg_valid[2*b+1]) begin
-        is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept - 3'd2;
-      end else if (is_stg_valid[2*b] || is_stg_valid[2*b+1]) begin
-        is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept - 3'd1;
-      end else begin
-        is_space_next[b*SPACE_W+:SPACE_W] = is_room_kept;
       end
     end
   end
