@@ -25,25 +25,32 @@ module jl_bf_rank (
 
   reg     [NGROUP*GC_W-1:0] rk_group_count;
   reg     [       GC_W-1:0] rk_acc;
-  reg     [     RANK_W-1:0] rk_sum;
+  reg     [     RANK_W-1:0] rk_pair_01;
+  reg     [     RANK_W-1:0] rk_pair_23;
+  reg     [     RANK_W-1:0] rk_pair_45;
+  reg     [     RANK_W-1:0] rk_upper;
 
+  // Group counts, then sums of pairs, so that no count waits for more than
+  // three adders in a row.
   always @* begin
-    total = {RANK_W{1'b0}};
     for (g = 0; g < NGROUP; g = g + 1) begin
-      rk_acc = {GC_W{1'b0}};
-      for (j = 0; j < GROUP; j = j + 1) begin
-        rk_acc = rk_acc + {{(GC_W - 1) {1'b0}}, queried[g*GROUP+j]};
-      end
-      rk_group_count[g*GC_W+:GC_W] = rk_acc;
-      total = total + {{(RANK_W - GC_W) {1'b0}}, rk_acc};
+      rk_group_count[g*GC_W+:GC_W] =
+          ({3'b000, queried[g*GROUP]} + {3'b000, queried[g*GROUP+1]} +
+           {3'b000, queried[g*GROUP+2]} + {3'b000, queried[g*GROUP+3]}) +
+          ({3'b000, queried[g*GROUP+4]} + {3'b000, queried[g*GROUP+5]} +
+           {3'b000, queried[g*GROUP+6]} + {3'b000, queried[g*GROUP+7]});
     end
-    for (g = 0; g < NGROUP; g = g + 1) begin
-      rk_sum = {RANK_W{1'b0}};
-      for (j = g + 1; j < NGROUP; j = j + 1) begin
-        rk_sum = rk_sum + {{(RANK_W - GC_W) {1'b0}}, rk_group_count[j*GC_W+:GC_W]};
-      end
-      above[g*RANK_W+:RANK_W] = rk_sum;
-    end
+    rk_pair_01 = {2'b00, rk_group_count[0+:GC_W]} + {2'b00, rk_group_count[GC_W+:GC_W]};
+    rk_pair_23 = {2'b00, rk_group_count[2*GC_W+:GC_W]} + {2'b00, rk_group_count[3*GC_W+:GC_W]};
+    rk_pair_45 = {2'b00, rk_group_count[4*GC_W+:GC_W]} + {2'b00, rk_group_count[5*GC_W+:GC_W]};
+    rk_upper = rk_pair_23 + rk_pair_45;
+    total = rk_pair_01 + rk_upper;
+    above[5*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+    above[4*RANK_W+:RANK_W] = {2'b00, rk_group_count[5*GC_W+:GC_W]};
+    above[3*RANK_W+:RANK_W] = rk_pair_45;
+    above[2*RANK_W+:RANK_W] = {2'b00, rk_group_count[3*GC_W+:GC_W]} + rk_pair_45;
+    above[1*RANK_W+:RANK_W] = rk_upper;
+    above[0*RANK_W+:RANK_W] = {2'b00, rk_group_count[GC_W+:GC_W]} + rk_upper;
     for (i = 0; i < JL_NLONG; i = i + 1) begin
       rk_acc = {GC_W{1'b0}};
       for (j = i + 1; j < (i / GROUP + 1) * GROUP; j = j + 1) begin
