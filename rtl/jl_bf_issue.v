@@ -65,7 +65,7 @@ module jl_bf_issue #(
   reg     [              LANES-1:0] is_go;
 
   // ports
-  reg     [        NPORT*LANES-1:0] is_sel;
+  reg     [      LANES*QUERY_W-1:0] is_first_query;
   reg     [              NPORT-1:0] is_stg_valid;
   reg     [   NPORT*BF_WORD_AW-1:0] is_stg_word;
   reg     [       NPORT*BITS_W-1:0] is_stg_bits;
@@ -132,16 +132,12 @@ module jl_bf_issue #(
 
   // Ports, port p of bank b at 2b + p, each from the 16 lanes of parity p.
   // A port is valid when any of its lanes has a head for the bank, so the
-  // valid bit waits only for the order at the bank, for room for one. The
-  // lane select leaves out the room, which gates only the valid bit and the
-  // pops.
+  // valid bit waits for the order at the bank only with room for one.
   always @* begin
-    is_sel = {(NPORT * LANES) {1'b0}};
-    is_port_any = {NPORT{1'b0}};
+    is_port_any   = {NPORT{1'b0}};
     is_port_first = {NPORT{1'b0}};
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
-        is_sel[(2*b+l%2)*LANES+l] = is_bank_hot[l*JL_BF_BANKS+b] && is_first_own[l];
         is_port_any[2*b+l%2] = is_port_any[2*b+l%2] || is_bank_hot[l*JL_BF_BANKS+b];
         is_port_first[2*b+l%2] = is_port_first[2*b+l%2] ||
             (is_bank_hot[l*JL_BF_BANKS+b] && is_first_all[l]);
@@ -150,24 +146,38 @@ module jl_bf_issue #(
     for (p = 0; p < NPORT; p = p + 1) begin
       is_stg_valid[p] = is_port_any[p] && (is_room2[p/2] || (is_room1[p/2] && is_port_first[p]));
     end
+    // A head that is first of its port holds the port's valid bit, and is
+    // first at its bank exactly when its port is.
     for (l = 0; l < LANES; l = l + 1) begin
-      is_go[l] = 1'b0;
-      for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-        is_go[l] = is_go[l] || (is_sel[(2*b+l%2)*LANES+l] && is_stg_valid[2*b+l%2]);
-      end
+      is_go[l] = is_first_own[l] &&
+          (((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room2) != {JL_BF_BANKS{1'b0}}) ||
+           (is_first_all[l] &&
+            ((is_bank_hot[l*JL_BF_BANKS+:JL_BF_BANKS] & is_room1) != {JL_BF_BANKS{1'b0}})));
+    end
+  end
+
+  // Port data. Each head is cleared unless it is first of its port, and
+  // the ports then take their lanes by bank alone. The late order bit thus
+  // meets the data once, where a port select would load the data of every
+  // bank's port with it.
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      is_first_query[l*QUERY_W+:QUERY_W] = {QUERY_W{is_first_own[l]}} & head_query[l*QUERY_W+:QUERY_W];
     end
     is_stg_word = {(NPORT * BF_WORD_AW) {1'b0}};
     is_stg_bits = {(NPORT * BITS_W) {1'b0}};
     is_stg_tag  = {(NPORT * TAG_W) {1'b0}};
-    for (p = 0; p < NPORT; p = p + 1) begin
-      for (l = p % 2; l < LANES; l = l + 2) begin
+    for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        p = 2 * b + l % 2;
         is_stg_word[p*BF_WORD_AW+:BF_WORD_AW] = is_stg_word[p*BF_WORD_AW+:BF_WORD_AW] |
-            ({BF_WORD_AW{is_sel[p*LANES+l]}} &
-             head_query[l*QUERY_W+JL_H_BF_WORD_LSB+:BF_WORD_AW]);
+            ({BF_WORD_AW{is_bank_hot[l*JL_BF_BANKS+b]}} &
+             is_first_query[l*QUERY_W+JL_H_BF_WORD_LSB+:BF_WORD_AW]);
         is_stg_bits[p*BITS_W+:BITS_W] = is_stg_bits[p*BITS_W+:BITS_W] |
-            ({BITS_W{is_sel[p*LANES+l]}} & head_query[l*QUERY_W+JL_H_BF_BIT_LSB+:BITS_W]);
+            ({BITS_W{is_bank_hot[l*JL_BF_BANKS+b]}} &
+             is_first_query[l*QUERY_W+JL_H_BF_BIT_LSB+:BITS_W]);
         is_stg_tag[p*TAG_W+:TAG_W] = is_stg_tag[p*TAG_W+:TAG_W] |
-            ({TAG_W{is_sel[p*LANES+l]}} & head_query[l*QUERY_W+TAG_LSB+:TAG_W]);
+            ({TAG_W{is_bank_hot[l*JL_BF_BANKS+b]}} & is_first_query[l*QUERY_W+TAG_LSB+:TAG_W]);
       end
     end
   end
