@@ -48,6 +48,9 @@ module jl_bf_chk #(
     input wire [         RA_AW-1:0] bf_pk_entry,
     input wire [               2:0] bf_pk_span,
     input wire [          32*5-1:0] bf_lane_count,
+    input wire [              31:0] bf_head_valid,
+    input wire [         32*63-1:0] bf_head_query,
+    input wire [          32*5-1:0] bf_head_bank,
     input wire [              63:0] bf_stg_valid,
     input wire [(64*(RA_AW+4))-1:0] bf_stg_tag,
     input wire [          32*3-1:0] bf_space,
@@ -150,6 +153,18 @@ module jl_bf_chk #(
   a_lane_rows :
   assert property (lane_ok == 32'hFFFF_FFFF)
   else $error("lane over its rows: %h", ~lane_ok);
+
+  // each lane's head bank register agrees with its head row
+  logic [31:0] head_bank_ok;
+  always_comb begin
+    for (int l = 0; l < 32; l++) begin
+      head_bank_ok[l] = !bf_head_valid[l] || (bf_head_bank[l*5+:5] == bf_head_query[l*63+:5]);
+    end
+  end
+
+  a_head_bank :
+  assert property (head_bank_ok == 32'hFFFF_FFFF)
+  else $error("head bank register differs from the head row: %h", ~head_bank_ok);
 
   // bank queues: room count, occupancy, staged queries and the freed entry
   // add up to the depth, and the queue never holds more than the depth
@@ -631,6 +646,9 @@ bind jl_bf jl_bf_chk #(
     .bf_pk_entry         (bf_pk_entry),
     .bf_pk_span          (bf_pk_span),
     .bf_lane_count       (bf_lane_count),
+    .bf_head_valid       (bf_head_valid),
+    .bf_head_query       (bf_head_query),
+    .bf_head_bank        (bf_head_bank),
     .bf_stg_valid        (bf_stg_valid),
     .bf_stg_tag          (bf_stg_tag),
     .bf_space            (bf_space),
