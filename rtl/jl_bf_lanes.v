@@ -1,11 +1,10 @@
 // Filter lane queues. Lane l holds the queries of stream positions l mod 32
-// in order, takes up to two of them a cycle from the pack register and
-// offers its oldest as head, or the pack register query directly when it is
-// empty. A query's row is its stream position over 32, so the two queries
-// of a cycle go to an even and an odd row, and each half of the rows is
-// written from one source. The oldest unissued position of the stream is
-// found from the number of queries each lane holds, and its advance is
-// returned as query credits in the same cycle.
+// in order, takes up to two of them a cycle from the pack logic and offers
+// its oldest as head. A query's row is its stream position over 32, so the
+// two queries of a cycle go to an even and an odd row, and each half of the
+// rows is written from one source. The oldest unissued position of the
+// stream is found from the number of queries each lane holds, and its
+// advance is returned as query credits in the same cycle.
 module jl_bf_lanes #(
     parameter ROWS  = 16,
     parameter POS_W = 10
@@ -82,8 +81,10 @@ module jl_bf_lanes #(
   genvar gl;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      reg  [HALF*QUERY_W-1:0] ln_even_q;
-      reg  [HALF*QUERY_W-1:0] ln_odd_q;
+      reg  [HALF*QUERY_W-1:0] ln_even_n_q;
+      reg  [HALF*QUERY_W-1:0] ln_odd_n_q;
+      wire [HALF*QUERY_W-1:0] ln_even;
+      wire [HALF*QUERY_W-1:0] ln_odd;
       reg  [        ROWS-1:0] ln_wr_q;
       reg  [        ROWS-1:0] ln_rd_q;
       reg  [       CNT_W-1:0] ln_count_q;
@@ -101,12 +102,13 @@ module jl_bf_lanes #(
       wire [     QUERY_W-1:0] ln_query_first;
       wire [     QUERY_W-1:0] ln_query_second;
       wire [      BANK_W-1:0] ln_bank_first;
-      wire [      BANK_W-1:0] ln_bank_second;
 
-      assign ln_query_first  = in_query[gl*QUERY_W+:QUERY_W];
+      assign ln_even = ~ln_even_n_q;
+      assign ln_odd = ~ln_odd_n_q;
+
+      assign ln_query_first = in_query[gl*QUERY_W+:QUERY_W];
       assign ln_query_second = in_query[(LANES+gl)*QUERY_W+:QUERY_W];
-      assign ln_bank_first   = ln_query_first[BANK_LSB+:BANK_W];
-      assign ln_bank_second  = ln_query_second[BANK_LSB+:BANK_W];
+      assign ln_bank_first = ln_query_first[BANK_LSB+:BANK_W];
 
       // Row m is at m / 2 of the even or the odd half. The write row's parity
       // decides which of the pair goes to which half.
@@ -119,9 +121,6 @@ module jl_bf_lanes #(
         ln_to_odd  = ln_wr_odd ? ln_query_first : ln_query_second;
       end
 
-      // Every query is written, also one that an empty lane issues in the
-      // cycle it arrives, whose row the read pointer then skips. The row
-      // enables then do not wait for the late pop from the issue stage.
       always @* begin
         ln_wr = (ln_wr_q & {ROWS{ln_first[gl]}}) |
             ({ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]} & {ROWS{ln_second[gl]}});
@@ -132,32 +131,26 @@ module jl_bf_lanes #(
         ln_row_head = {QUERY_W{1'b0}};
         ln_row_next_bank = {BANK_W{1'b0}};
         for (m = 0; m < HALF; m = m + 1) begin
-          ln_row_head = ln_row_head | ({QUERY_W{ln_rd_q[2*m]}} & ln_even_q[m*QUERY_W+:QUERY_W]) |
-              ({QUERY_W{ln_rd_q[2*m+1]}} & ln_odd_q[m*QUERY_W+:QUERY_W]);
+          ln_row_head = ln_row_head | ({QUERY_W{ln_rd_q[2*m]}} & ln_even[m*QUERY_W+:QUERY_W]) |
+              ({QUERY_W{ln_rd_q[2*m+1]}} & ln_odd[m*QUERY_W+:QUERY_W]);
           ln_row_next_bank = ln_row_next_bank |
-              ({BANK_W{ln_rd_q[(2*m+ROWS-1)%ROWS]}} & ln_even_q[m*QUERY_W+BANK_LSB+:BANK_W]) |
-              ({BANK_W{ln_rd_q[2*m]}} & ln_odd_q[m*QUERY_W+BANK_LSB+:BANK_W]);
+              ({BANK_W{ln_rd_q[(2*m+ROWS-1)%ROWS]}} & ln_even[m*QUERY_W+BANK_LSB+:BANK_W]) |
+              ({BANK_W{ln_rd_q[2*m]}} & ln_odd[m*QUERY_W+BANK_LSB+:BANK_W]);
         end
       end
 
-      assign head_valid[gl] = !ln_empty_q || ln_first[gl];
-      assign head_query[gl*QUERY_W+:QUERY_W] = ln_empty_q ? ln_query_first : ln_row_head;
-      assign head_bank[gl*BANK_W+:BANK_W] = ln_empty_q ? ln_bank_first : ln_bank_q;
+      assign head_valid[gl] = !ln_empty_q;
+      assign head_query[gl*QUERY_W+:QUERY_W] = ln_row_head;
+      assign head_bank[gl*BANK_W+:BANK_W] = ln_bank_q;
       assign ln_count[gl*CNT_W+:CNT_W] = ln_count_q;
 
       // Bank of the next head row. Without a pop the head row stays, or it
       // is the first query written to an empty lane. With a pop it is the row
-      // after the head, which this cycle's first or second query writes when
-      // the lane holds fewer than two.
+      // after the head, which this cycle's first query writes when the lane
+      // holds one.
       always @* begin
         ln_bank_stay = ln_empty_q ? ln_bank_first : ln_bank_q;
-        if (ln_count_q >= 5'd2) begin
-          ln_bank_pop = ln_row_next_bank;
-        end else if (ln_count_q == 5'd1) begin
-          ln_bank_pop = ln_bank_first;
-        end else begin
-          ln_bank_pop = ln_bank_second;
-        end
+        ln_bank_pop  = (ln_count_q == {{(CNT_W - 1) {1'b0}}, 1'b1}) ? ln_bank_first : ln_row_next_bank;
       end
 
       // Pointers, count and empty flag. The count with this cycle's writes is
@@ -190,22 +183,23 @@ module jl_bf_lanes #(
         end
       end
 
-      // head bank and rows, read only while the lane holds a query
+      // Head bank and rows, read only while the lane holds a query. The rows
+      // are kept inverted and every row is loaded each cycle with the
+      // inverse of its new or its held value, so that each bit is one
+      // inverting select on the flop's inverted output.
       always @(posedge clk) begin
         ln_bank_q <= head_pop[gl] ? ln_bank_pop : ln_bank_stay;
         for (m = 0; m < HALF; m = m + 1) begin
-          if (ln_wr[2*m]) begin
-            ln_even_q[m*QUERY_W+:QUERY_W] <= ln_to_even;
-          end
-          if (ln_wr[2*m+1]) begin
-            ln_odd_q[m*QUERY_W+:QUERY_W] <= ln_to_odd;
-          end
+          ln_even_n_q[m*QUERY_W+:QUERY_W] <= ~(({QUERY_W{ln_wr[2*m]}} & ln_to_even) |
+              ({QUERY_W{!ln_wr[2*m]}} & ln_even[m*QUERY_W+:QUERY_W]));
+          ln_odd_n_q[m*QUERY_W+:QUERY_W] <= ~(({QUERY_W{ln_wr[2*m+1]}} & ln_to_odd) |
+              ({QUERY_W{!ln_wr[2*m+1]}} & ln_odd[m*QUERY_W+:QUERY_W]));
         end
       end
     end
   endgenerate
 
-  // Oldest position. Lane l holds n queries, counting the pack register, at
+  // Oldest position. Lane l holds n queries, counting those it takes now, at
   // positions N - 32n to N - 32, where N is the first position at or after
   // the write position w that falls in lane l. The oldest query is therefore
   // in a lane that holds the most, and among those in the first lane from
