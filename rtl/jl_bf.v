@@ -110,6 +110,7 @@ module jl_bf #(
   localparam [1:0] WR_IDLE = 2'd0;
   localparam [1:0] WR_WRITE = 2'd1;
   localparam [1:0] WR_HOLD = 2'd2;
+  localparam [1:0] WR_GUARD = 2'd3;
   localparam WAIT_W = 5;
   localparam [WAIT_W-1:0] WAIT_LIMIT = JL_HOLD_WAIT;
 
@@ -230,19 +231,29 @@ module jl_bf #(
       .space      (bf_space)
   );
 
-  // engine init
+  // Engine init. The words are written through the write copies below,
+  // which hold the address of the next cycle and zero data, and every bank
+  // takes them at once, so that the RAM pins see only the copies.
   reg  [           1:0] bf_init_state_q;
   reg  [BF_WORD_AW-1:0] bf_init_addr_q;
-  wire                  bf_init_go;
+  reg                   bf_init_wr_q;
+  wire                  bf_init_start;
+  wire                  bf_init_load;
+  wire [BF_WORD_AW-1:0] bf_init_next;
 
-  assign bf_init_go = (bf_init_state_q == INIT_RUN);
+  assign bf_init_start = (bf_init_state_q == INIT_IDLE) && upd_bf_init_req;
+  assign bf_init_load = bf_init_start ||
+      ((bf_init_state_q == INIT_RUN) && (bf_init_addr_q != LAST_WORD));
+  assign bf_init_next = bf_init_start ? {BF_WORD_AW{1'b0}} : bf_init_addr_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bf_init_state_q  <= INIT_IDLE;
       bf_init_addr_q   <= {BF_WORD_AW{1'b0}};
+      bf_init_wr_q     <= 1'b0;
       bf_upd_init_done <= 1'b0;
     end else begin
+      bf_init_wr_q     <= bf_init_load;
       bf_upd_init_done <= (bf_init_state_q == INIT_FLUSH);
       case (bf_init_state_q)
         INIT_IDLE: begin
@@ -267,7 +278,8 @@ module jl_bf #(
   // Engine word writes. A write is first loaded into the copy of its group
   // of banks, so that each copy of the word and data drives only the RAMs of
   // four banks. The other groups keep their copies, which also keeps the
-  // copies apart in synthesis.
+  // copies apart in synthesis. The request may still be up in the cycle
+  // after done, so that cycle takes no write.
   localparam WR_GROUPS = JL_BF_BANKS >> JL_BF_WR_GROUP_AW;
   localparam WR_GROUP_W = JL_BF_BANK_W - JL_BF_WR_GROUP_AW;
 
@@ -280,10 +292,12 @@ module jl_bf #(
   wire                              bf_wr_take;
   wire                              bf_wr_urgent;
   wire [           JL_BF_BANKS-1:0] bf_wr_claim;
+  wire                              bf_wr_claimed;
 
   assign bf_wr_take = upd_bf_wr_req && (bf_wr_state_q == WR_IDLE) && (bf_wr_pend_q == {WR_GROUPS{1'b0}}) &&
       (bf_init_state_q == INIT_IDLE);
   assign bf_wr_urgent = (bf_wr_wait_q >= WAIT_LIMIT);
+  assign bf_wr_claimed = (bf_wr_claim != {JL_BF_BANKS{1'b0}}) && !bf_init_wr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,13 +310,13 @@ module jl_bf #(
       for (g = 0; g < WR_GROUPS; g = g + 1) begin
         if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
           bf_wr_pend_q[g] <= 1'b1;
-        end else if (|bf_wr_claim) begin
+        end else if (bf_wr_claimed) begin
           bf_wr_pend_q[g] <= 1'b0;
         end
       end
       case (bf_wr_state_q)
         WR_IDLE: begin
-          if (|bf_wr_claim) begin
+          if (bf_wr_claimed) begin
             bf_wr_state_q <= WR_WRITE;
             bf_wr_wait_q  <= {WAIT_W{1'b0}};
           end else if ((bf_wr_pend_q != {WR_GROUPS{1'b0}}) && !bf_wr_urgent) begin
@@ -310,7 +324,8 @@ module jl_bf #(
           end
         end
         WR_WRITE: bf_wr_state_q <= WR_HOLD;
-        // the request is still up in the done cycle, so skip that cycle
+        WR_HOLD:  bf_wr_state_q <= WR_GUARD;
+        WR_GUARD: bf_wr_state_q <= WR_IDLE;
         default:  bf_wr_state_q <= WR_IDLE;
       endcase
     end
@@ -322,7 +337,10 @@ module jl_bf #(
       bf_wr_bank_q <= upd_bf_wr_bank;
     end
     for (g = 0; g < WR_GROUPS; g = g + 1) begin
-      if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
+      if (bf_init_load) begin
+        bf_wr_word_q[g*BF_WORD_AW+:BF_WORD_AW] <= bf_init_next;
+        bf_wr_data_q[g*JL_BF_WORD_W+:JL_BF_WORD_W] <= {JL_BF_WORD_W{1'b0}};
+      end else if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
         bf_wr_word_q[g*BF_WORD_AW+:BF_WORD_AW] <= upd_bf_wr_word;
         bf_wr_data_q[g*JL_BF_WORD_W+:JL_BF_WORD_W] <= upd_bf_wr_data;
       end
@@ -355,32 +373,32 @@ module jl_bf #(
           .TAG_W     (TAG_W),
           .DEPTH     (QDEPTH)
       ) u_queue (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid   (bf_stg_valid[gb*2+:2]),
-          .in_word    (bf_stg_word[gb*2*BF_WORD_AW+:2*BF_WORD_AW]),
-          .in_bits    (bf_stg_bits[gb*2*BITS_W+:2*BITS_W]),
-          .in_tag     (bf_stg_tag[gb*2*TAG_W+:2*TAG_W]),
-          .wr_req     (bf_wr_pend_q[gb>>JL_BF_WR_GROUP_AW] && (bf_wr_bank_q == gb)),
-          .wr_urgent  (bf_wr_urgent),
-          .wr_word    (bf_wr_word_q[(gb>>JL_BF_WR_GROUP_AW)*BF_WORD_AW+:BF_WORD_AW]),
-          .wr_data    (bf_wr_data_q[(gb>>JL_BF_WR_GROUP_AW)*JL_BF_WORD_W+:JL_BF_WORD_W]),
-          .wr_claim   (bf_wr_claim[gb]),
-          .init_go    (bf_init_go),
-          .init_addr  (bf_init_addr_q),
-          .ram_en     (ram_en),
-          .ram_we     (ram_we),
-          .ram_addr   (ram_addr),
-          .ram_wdata  (ram_wdata),
-          .ram_rdata  (ram_rdata),
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(bf_stg_valid[gb*2+:2]),
+          .in_word(bf_stg_word[gb*2*BF_WORD_AW+:2*BF_WORD_AW]),
+          .in_bits(bf_stg_bits[gb*2*BITS_W+:2*BITS_W]),
+          .in_tag(bf_stg_tag[gb*2*TAG_W+:2*TAG_W]),
+          .wr_req(bf_init_wr_q || (bf_wr_pend_q[gb>>JL_BF_WR_GROUP_AW] && (bf_wr_bank_q == gb))),
+          .wr_urgent(bf_wr_urgent || bf_init_wr_q),
+          .wr_word(bf_wr_word_q[(gb>>JL_BF_WR_GROUP_AW)*BF_WORD_AW+:BF_WORD_AW]),
+          .wr_data(bf_wr_data_q[(gb>>JL_BF_WR_GROUP_AW)*JL_BF_WORD_W+:JL_BF_WORD_W]),
+          .wr_claim(bf_wr_claim[gb]),
+          .init_go(1'b0),
+          .init_addr({BF_WORD_AW{1'b0}}),
+          .ram_en(ram_en),
+          .ram_we(ram_we),
+          .ram_addr(ram_addr),
+          .ram_wdata(ram_wdata),
+          .ram_rdata(ram_rdata),
           .ans_valid_q(bf_ans_valid[gb]),
-          .ans_pos_q  (bf_ans_pos[gb]),
-          .ans_tag_q  (bf_ans_tag[gb*TAG_W+:TAG_W]),
-          .freed_q    (bf_freed[gb]),
-          .perr_q     (bf_perr[gb]),
+          .ans_pos_q(bf_ans_pos[gb]),
+          .ans_tag_q(bf_ans_tag[gb*TAG_W+:TAG_W]),
+          .freed_q(bf_freed[gb]),
+          .perr_q(bf_perr[gb]),
           .perr_word_q(bf_perr_word[gb*BF_WORD_AW+:BF_WORD_AW]),
-          .occupied   (bf_occupied[gb*QDEPTH+:QDEPTH]),
-          .read_state (bf_read_state[gb*QDEPTH+:QDEPTH])
+          .occupied(bf_occupied[gb*QDEPTH+:QDEPTH]),
+          .read_state(bf_read_state[gb*QDEPTH+:QDEPTH])
       );
 
       jl_ram_sp #(

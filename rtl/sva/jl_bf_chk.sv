@@ -37,6 +37,7 @@ module jl_bf_chk #(
     input wire [BF_WORD_AW-1:0] upd_bf_wr_word,
     input wire [          63:0] upd_bf_wr_data,
     input wire                  bf_upd_wr_done,
+    input wire                  bf_wr_take,
     input wire                  bf_upd_perr_valid,
     input wire                  upd_bf_perr_ready,
     input wire [           4:0] bf_upd_perr_bank,
@@ -447,6 +448,24 @@ module jl_bf_chk #(
   else
     $error("lookup for slot %0d in the filter stage for over %0d cycles", order_q[0].slot, BOUND);
 
+  // An engine write is loaded into its copy once per request: never in the
+  // cycle after done, when the request may still be up, and not again
+  // before its done.
+  logic wr_taken_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_taken_q <= 1'b0;
+    else if (bf_wr_take) wr_taken_q <= 1'b1;
+    else if (bf_upd_wr_done) wr_taken_q <= 1'b0;
+  end
+
+  a_wr_one_load :
+  assert property (bf_wr_take |-> !wr_taken_q)
+  else $error("engine write loaded again before its done");
+
+  a_wr_guard :
+  assert property (bf_upd_wr_done |=> !bf_wr_take)
+  else $error("engine write loaded in the cycle after done");
+
   // engine handshakes
   a_wr_done_req :
   assert property (bf_upd_wr_done |-> upd_bf_wr_req)
@@ -636,6 +655,7 @@ bind jl_bf jl_bf_chk #(
     .upd_bf_wr_word      (upd_bf_wr_word),
     .upd_bf_wr_data      (upd_bf_wr_data),
     .bf_upd_wr_done      (bf_upd_wr_done),
+    .bf_wr_take          (bf_wr_take),
     .bf_upd_perr_valid   (bf_upd_perr_valid),
     .upd_bf_perr_ready   (upd_bf_perr_ready),
     .bf_upd_perr_bank    (bf_upd_perr_bank),
