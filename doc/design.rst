@@ -1184,10 +1184,13 @@ otherwise drive the write data pins of every filter RAM from one input.
 ``jl_bf`` therefore registers a write before any bank sees it. The banks
 form eight groups of four, and each group has its own copy of the word
 address and data. In a cycle in which ``upd_bf_wr_req`` is high, no
-initialisation runs and no write of the stage is pending or in progress,
-the copy of the group that holds ``upd_bf_wr_bank`` is loaded and the
-write becomes pending. The copies of the other groups keep their old
-contents, so each copy drives only the four banks of its group.
+initialisation runs, no write of the stage is pending or in progress and
+the cycle is not the one after ``bf_upd_wr_done``, the copy of the group
+that holds ``upd_bf_wr_bank`` is loaded and the write becomes pending. The
+copies of the other groups keep their old contents, so each copy drives
+only the four banks of its group. A request level is thus loaded once, even
+when it is still up in the cycle after ``done``, and a new request that
+rises in that cycle is loaded in the next one.
 
 From the next cycle the pending write is offered to its bank, which takes
 it as described under "Bank": in a cycle in which it does not read, or at
@@ -1200,11 +1203,14 @@ request stays up until ``done``, so the word is written inside the request
 level, as the quiet interval of "Identical lookups" and the engine's fence
 require, and ``done`` still means that the RAM holds the new word.
 
-Initialisation is unchanged: ``upd_bf_init_req`` starts a run that writes
-word 0 to the last word of every bank, one word a cycle, and blocks reads
-while it runs, and ``bf_upd_init_done`` follows the last write by two
-cycles. A write request that arrives during initialisation waits for it to
-end.
+Initialisation uses the same copies. ``upd_bf_init_req`` starts a run that
+writes word 0 to the last word of every bank, one word a cycle. In each
+cycle of the run every copy holds the address of that cycle and zero data,
+and every bank takes it at once as an urgent write, which also blocks its
+reads. The RAM pins therefore see only the copies, never a choice between
+the copies and zero. ``bf_upd_init_done`` follows the last write by two
+cycles, as before. A write request that arrives during initialisation waits
+for it to end.
 
 Reassembly
 ~~~~~~~~~~
