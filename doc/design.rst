@@ -1818,15 +1818,17 @@ Bound from detection to repair
 Latency and timing as built
 ---------------------------
 
-An unloaded lookup with one probe takes 15 cycles from acceptance to
+An unloaded lookup with one probe takes 16 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
 lookup adds 3 cycles. A lookup with no positive length spends one cycle in
-``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 10
-cycles, or 7 when its index entry has no mask bit set. ``t_latency``
-(``make test``) measured 15, 18 and 21 cycles for one, two and three probes
-and 7 and 10 cycles without a probe, for both families. The previous filter
-stage took one cycle less for a lookup that probes. The probe and release rows are also checked cycle by
-cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
+``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 11
+cycles, or 7 when its index entry has no mask bit set. These figures are
+one cycle above the 15 and 10 of the filter stage before its pack logic was
+split over two cycles (see "Packing"); the 7 cycles are unchanged.
+``t_latency`` (``make test``) measured 16, 19 and 22 cycles for one, two
+and three probes and 7 and 11 cycles without a probe, and fails until its
+figures follow the new stage. The probe and release rows are also checked
+cycle by cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
 
 .. list-table::
    :header-rows: 1
@@ -1839,7 +1841,7 @@ cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
        test, reassembly and the positive-length stage (an empty bank queue
        is read on arrival, and a lookup leaves in the cycle its last answer
        arrives)
-     - 6
+     - 7
    * - probe: key, hash, bank grant, read with raw compare and syndromes
        (cycle 0 to 3 of "Timing of one probe")
      - 4
