@@ -1181,14 +1181,16 @@ Engine writes
 
 The engine's write request goes to one of 32 banks, and its data would
 otherwise drive the write data pins of every filter RAM from one input.
-``jl_bf`` therefore registers a write before any bank sees it. The banks
-form eight groups of four, and each group has its own copy of the word
-address and data. In a cycle in which ``upd_bf_wr_req`` is high, no
-initialisation runs, no write of the stage is pending or in progress and
-the cycle is not the one after ``bf_upd_wr_done``, the copy of the group
-that holds ``upd_bf_wr_bank`` is loaded and the write becomes pending. The
-copies of the other groups keep their old contents, so each copy drives
-only the four banks of its group. A request level is thus loaded once, even
+``jl_bf`` therefore registers a write before any bank sees it. Each bank
+has its own copy of the word address and data. In a cycle in which
+``upd_bf_wr_req`` is high, no initialisation runs, no write of the stage is
+pending or in progress and the cycle is not the one after
+``bf_upd_wr_done``, the copy of bank ``upd_bf_wr_bank`` is loaded and the
+write becomes pending. The other copies keep their old contents, so each
+copy drives only its own RAM, and the bank's parity tree, which is formed
+from the copy, ends at the pins of that RAM alone. With a copy shared by
+four banks, synthesis shares the parity tree too, and its last gate drove
+the parity pins of eight macros (-789 ps in the strict report). A request level is thus loaded once, even
 when it is still up in the cycle after ``done``, and a new request that
 rises in that cycle is loaded in the next one.
 
@@ -1520,17 +1522,19 @@ and in the lanes, at 3.9 cells a stored bit.
      - main cost
    * - pack
      - 65,000
-     - 44,774
-     - ranks, compaction of the hashes into rank order and the turn by w,
-       pack register of 64 queries and the record
+     - 42,016
+     - ranks and gaps, step within the groups, pack register of 48 hashes
+       and the record, group step and turn by w into the lanes
    * - lanes
      - 105,000
-     - 125,964
-     - 32 x 16 x 63 bits, two writes and one read a lane, oldest position
+     - 124,806
+     - 32 x 16 x 63 bits in even and odd halves, two writes and one read a
+       lane, head bank registers, oldest position
    * - issue
      - 40,000
-     - 49,687
-     - order of 32 heads, 64 ports x 16 sources x 58 bits, staging
+     - 52,443
+     - order of 32 heads, heads cleared by the order, 64 ports x 16 sources
+       x 58 bits by bank, staging
    * - banks (32)
      - 75,000
      - 78,500

@@ -106,8 +106,9 @@ localparam JL_BF_WORD_AW_MAX = 12;
 localparam JL_BF_LANES = 32;
 localparam JL_BF_LANE_ROWS = 16;
 localparam JL_BF_QDEPTH = 6;
-// an engine write copy serves 2^JL_BF_WR_GROUP_AW banks
-localparam JL_BF_WR_GROUP_AW = 2;
+// an engine write copy serves 2^JL_BF_WR_GROUP_AW banks; one a bank keeps the
+// parity tree of each bank on the pins of its own RAM
+localparam JL_BF_WR_GROUP_AW = 0;
 localparam JL_BF_RA_AW = 6;
 localparam JL_BF_RA_SLOTS = 16;
 localparam JL_BF_RA_SLOT_W = 4;
