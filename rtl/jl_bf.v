@@ -276,9 +276,10 @@ module jl_bf #(
   end
 
   // Engine word writes. A write is first loaded into the copy of its group
-  // of banks, so that each copy of the word and data drives only the RAMs of
-  // four banks. The other groups keep their copies, which also keeps the
-  // copies apart in synthesis. The request may still be up in the cycle
+  // of banks (one bank a group as set in the constants), so that each copy
+  // of the word and data, and the parity tree behind it, drives only the
+  // RAMs of its group. The other copies keep their contents, which also
+  // keeps them apart in synthesis. The request may still be up in the cycle
   // after done, so that cycle takes no write.
   localparam WR_GROUPS = JL_BF_BANKS >> JL_BF_WR_GROUP_AW;
   localparam WR_GROUP_W = JL_BF_BANK_W - JL_BF_WR_GROUP_AW;
