@@ -1522,17 +1522,17 @@ and in the lanes, at 3.9 cells a stored bit.
      - main cost
    * - pack
      - 65,000
-     - 42,016
+     - 41,881
      - ranks and gaps, step within the groups, pack register of 48 hashes
        and the record, group step and turn by w into the lanes
    * - lanes
      - 105,000
-     - 124,806
+     - 120,089
      - 32 x 16 x 63 bits in even and odd halves, two writes and one read a
        lane, head bank registers, oldest position
    * - issue
      - 40,000
-     - 52,443
+     - 50,567
      - order of 32 heads, heads cleared by the order, 64 ports x 16 sources
        x 58 bits by bank, staging
    * - banks (32)
@@ -1973,6 +1973,58 @@ buffers meets the clock by 76 ps. The cell counts include the RAM macros of
 the unit. ``jl_bf`` is over its cap of 350,000 cells. Its pack path, which
 missed in the previous design's layout, ends at the pack register now. The
 strict miss of the issue stage's room counts has not been laid out.
+
+Synthesis of ``jl_bf`` alone at full size with the port budgets of
+``syn/jl.sdc`` (the synthesis script ``tools/synth.tcl`` with the settings
+of ``make synth``, ``SYNTH_TOP=jl_bf`` and ``jl_bf_pack``, ``jl_bf_lanes``,
+``jl_bf_issue``, ``jl_bf_reasm`` and ``jl_bf_perr`` in ``SYNTH_UNITS``)
+gives these worst slacks for the front end of the filter stage, before and
+after the changes of "Packing", "Lanes", "Issue" and "Engine writes". The
+strict figures are on ideal clocks without buffering, and the estimate is
+the synthesis tool's own estimate of the layout. The whole of ``jl_bf``
+came to 423,802 cells (74,725 registers), against 424,210 before. The
+figures for ``req_bf_*`` and the engine write data come from timing the
+written netlist again with the same constraints; the others are the
+script's own reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - strict before (ps)
+     - strict after (ps)
+     - estimate after (ps)
+   * - lane state to the issue stage (room counts before, staging after)
+     - -256
+     - +86
+     - not among the four worst register paths, the fourth at +31
+   * - ``idx_bf_mask`` through the pack logic to its register
+     - -489
+     - -411 (to the stream position register)
+     - +54 (+41 to the probe-work surplus)
+   * - ``req_bf_*`` through the pack logic
+     - -287
+     - +30
+     - not among the worst four
+   * - engine write data to the RAM pins
+     - -523
+     - +486
+     - not among the worst four
+   * - pack register through the group step and turn to the lane rows
+     - (no such path)
+     - -70
+     - not among the worst four
+   * - group credits of the lanes into ``bf_req_qcredit_ret``
+     - (not read)
+     - (not among the worst)
+     - +22
+
+The pack logic still misses the strict report. Its count of the queried
+lengths comes out of a chain of full adders about 700 ps after the port,
+and the stream position, the entry pointer and the credit surpluses add to
+it in the same cycle. The paths of ``jl_bf_perr`` (-139 ps strict, -173 ps
+by the estimate, to ``bf_upd_perr_*``) and of reassembly (-267 ps strict)
+are not part of this change.
 
 Resets and errors
 -----------------
