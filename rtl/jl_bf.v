@@ -155,7 +155,7 @@ module jl_bf #(
       .in_short_nh     (idx_bf_short_nh),
       .pk_valid_q      (bf_pk_valid),
       .pk_query_valid_q(bf_pk_query_valid),
-      .pk_query        (bf_pk_query),
+      .pk_query_q      (bf_pk_query),
       .pk_wpos_q       (bf_pk_wpos),
       .pk_entry_q      (bf_pk_entry),
       .pk_span_q       (bf_pk_span),

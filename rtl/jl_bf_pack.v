@@ -2,11 +2,9 @@
 // compacted into rank order, longest first, and rank r becomes the query of
 // lane (w + r) mod 32, the lane's first query for r < 32 and its second for
 // r >= 32, where w is the stream position after the lookup before. The pack
-// register holds each length's hash moved within its group of eight, the
-// group counts and gaps, the lanes that take a query, and the record that
-// reassembly allocates. The move of the groups and the turn by w are made
-// in the next cycle, on the way into the lanes. A lookup that repeats the
-// one before it is a follower and issues no query.
+// register holds the 64 queries with their reassembly tags and the record
+// that reassembly allocates. A lookup that repeats the one before it is a
+// follower and issues no query.
 module jl_bf_pack #(
     parameter RA_AW = 6,
     parameter POS_W = 10
@@ -26,20 +24,20 @@ module jl_bf_pack #(
     input wire [        4:0] in_short_len,
     input wire [       19:0] in_short_nh,
 
-    output reg               pk_valid_q,
-    output reg [       63:0] pk_query_valid_q,
-    output reg [(64*63)-1:0] pk_query,
-    output reg [  POS_W-1:0] pk_wpos_q,
-    output reg [  RA_AW-1:0] pk_entry_q,
-    output reg [        2:0] pk_span_q,
-    output reg [        5:0] pk_total_q,
-    output reg               pk_follow_q,
-    output reg [       47:0] pk_queried_q,
-    output reg [       98:0] pk_ctx_q,
-    output reg [       35:0] pk_group_above_q,
-    output reg [        6:0] pk_pcredit_q,
-    output reg [        5:0] pk_qcredit,
-    output reg [        1:0] pk_ecredit
+    output reg                pk_valid_q,
+    output reg  [       63:0] pk_query_valid_q,
+    output wire [(64*63)-1:0] pk_query_q,
+    output reg  [  POS_W-1:0] pk_wpos_q,
+    output reg  [  RA_AW-1:0] pk_entry_q,
+    output reg  [        2:0] pk_span_q,
+    output reg  [        5:0] pk_total_q,
+    output reg                pk_follow_q,
+    output reg  [       47:0] pk_queried_q,
+    output reg  [       98:0] pk_ctx_q,
+    output reg  [       35:0] pk_group_above_q,
+    output reg  [        6:0] pk_pcredit_q,
+    output reg  [        5:0] pk_qcredit,
+    output reg  [        1:0] pk_ecredit
 );
 
   // the shared list holds every unit's constants
@@ -77,10 +75,7 @@ module jl_bf_pack #(
   integer                        j;
   integer                        g;
 
-  reg     [     JL_NLONG*HW-1:0] pk_hash_n_q;
-  reg     [  NGROUP*COUNT_W-1:0] pk_count_q;
-  reg     [  NGROUP*SHIFT_W-1:0] pk_gap_q;
-  reg     [          LANE_W-1:0] pk_turn_q;
+  reg     [  NQUERY*QUERY_W-1:0] pk_query_n_q;
   reg     [        JL_NLONG-1:0] pk_prev_q;
   reg     [           RA_AW-1:0] pk_next_entry_q;
 
@@ -119,19 +114,18 @@ module jl_bf_pack #(
   reg     [  NGROUP*COUNT_W-1:0] pk_group_count;
   reg     [  NGROUP*SHIFT_W-1:0] pk_group_gap;
 
-  // lanes that take a query
-  reg     [    LANES*LANE_W-1:0] pk_rel;
-  reg     [          NQUERY-1:0] pk_sel_valid;
-
-  // lane order, from the pack register
+  // lane order
+  wire    [           LANES-1:0] pk_first_valid;
   wire    [        LANES*HW-1:0] pk_first_hash;
+  wire    [           LANES-1:0] pk_second_valid;
   wire    [        LANES*HW-1:0] pk_second_hash;
-  wire    [     JL_NLONG*HW-1:0] pk_hash;
 
   reg     [    LANES*LANE_W-1:0] pk_target;
   reg     [           RA_AW-1:0] pk_entry_at;
   reg     [         ENTRY_W-1:0] pk_tag_entry;
+  reg     [          NQUERY-1:0] pk_sel_valid;
   reg     [    NQUERY*TAG_W-1:0] pk_sel_tag;
+  reg     [  NQUERY*QUERY_W-1:0] pk_query;
 
   // queried lengths: the family's mask bits, none for an uncorrectable entry
   always @* begin
@@ -249,6 +243,7 @@ module jl_bf_pack #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [(GROUP_STAGES+1)*JL_NLONG*SHIFT_W-1:0] pk_block_gap;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [JL_NLONG-1:0] pk_ranked_valid;
   wire [JL_NLONG*HW-1:0] pk_ranked_hash;
 
   assign pk_in_step_hash[0+:JL_NLONG*HW] = pk_in_hash;
@@ -295,14 +290,14 @@ module jl_bf_pack #(
       end
     end
 
-    // Group step, in the cycle after arrival. A group's queried lengths
-    // fill the bottom of its positions in the pack register, and each
-    // position carries its group's gap through the stages.
+    // Group step. A group's queried lengths now fill the bottom of its
+    // positions, and each position carries its group's gap through the
+    // stages.
     for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_block_in
       localparam GRP = (JL_NLONG - 1 - gp) / GROUP;
-      assign pk_block_valid[gp] = (gp % GROUP) < pk_count_q[GRP*COUNT_W+:COUNT_W];
-      assign pk_block_hash[gp*HW+:HW] = pk_hash[gp*HW+:HW];
-      assign pk_block_gap[gp*SHIFT_W+:SHIFT_W] = pk_gap_q[GRP*SHIFT_W+:SHIFT_W];
+      assign pk_block_valid[gp] = (gp % GROUP) < pk_group_count[GRP*COUNT_W+:COUNT_W];
+      assign pk_block_hash[gp*HW+:HW] = pk_in_step_hash[(INNER_STAGES*JL_NLONG+gp)*HW+:HW];
+      assign pk_block_gap[gp*SHIFT_W+:SHIFT_W] = pk_group_gap[GRP*SHIFT_W+:SHIFT_W];
     end
 
     for (gs = 0; gs < GROUP_STAGES; gs = gs + 1) begin : g_group
@@ -336,13 +331,18 @@ module jl_bf_pack #(
     end
   endgenerate
 
-  assign pk_ranked_hash = pk_block_hash[GROUP_STAGES*JL_NLONG*HW+:JL_NLONG*HW];
+  assign pk_ranked_valid = pk_block_valid[GROUP_STAGES*JL_NLONG+:JL_NLONG];
+  assign pk_ranked_hash  = pk_block_hash[GROUP_STAGES*JL_NLONG*HW+:JL_NLONG*HW];
 
   // Lane order. Ranks 0 to 31 and ranks 32 to 47 each turn by w, so rank r
   // lands in lane (w + r) mod 32, two bits of w a stage. The turn amount is
   // a register, so the turn only adds its mux depth after the compaction.
+  wire [(TURNS+1)*NQUERY-1:0] pk_tn_valid;
   wire [(TURNS+1)*NQUERY*HW-1:0] pk_tn_hash;
 
+  assign pk_tn_valid[0+:NQUERY] = {
+    {(LANES - NSECOND) {1'b0}}, pk_ranked_valid[LANES+:NSECOND], pk_ranked_valid[0+:LANES]
+  };
   assign pk_tn_hash[0+:NQUERY*HW] = {{((LANES - NSECOND) * HW) {1'b0}}, pk_ranked_hash};
 
   generate
@@ -353,35 +353,34 @@ module jl_bf_pack #(
       wire [3:0] tn_by;
       for (gc = 0; gc < 4; gc = gc + 1) begin : g_by
         if (2 * gs + 1 < LANE_W) begin : g_pair
-          assign tn_by[gc] = (pk_turn_q[2*gs+:2] == gc);
+          assign tn_by[gc] = (pk_wpos_q[2*gs+:2] == gc);
         end else begin : g_single
-          assign tn_by[gc] = ({1'b0, pk_turn_q[2*gs]} == gc);
+          assign tn_by[gc] = ({1'b0, pk_wpos_q[2*gs]} == gc);
         end
       end
       for (gp = 0; gp < NQUERY; gp = gp + 1) begin : g_query
+        wire [3:0] tn_valid;
         wire [4*HW-1:0] tn_hash;
         for (gc = 0; gc < 4; gc = gc + 1) begin : g_from
           localparam FROM = (gp / LANES) * LANES + (gp % LANES + LANES - (gc * STEP) % LANES) % LANES;
+          assign tn_valid[gc] = tn_by[gc] && pk_tn_valid[IN_Q+FROM];
           assign tn_hash[gc*HW+:HW] = {HW{tn_by[gc]}} & pk_tn_hash[(IN_Q+FROM)*HW+:HW];
         end
+        assign pk_tn_valid[OUT_Q+gp] = tn_valid != 4'd0;
         assign pk_tn_hash[(OUT_Q+gp)*HW+:HW] = tn_hash[0+:HW] | tn_hash[HW+:HW] |
             tn_hash[2*HW+:HW] | tn_hash[3*HW+:HW];
       end
     end
   endgenerate
 
-  assign pk_first_hash  = pk_tn_hash[TURNS*NQUERY*HW+:LANES*HW];
-  assign pk_second_hash = pk_tn_hash[(TURNS*NQUERY+LANES)*HW+:LANES*HW];
+  assign pk_first_valid  = pk_tn_valid[TURNS*NQUERY+:LANES];
+  assign pk_first_hash   = pk_tn_hash[TURNS*NQUERY*HW+:LANES*HW];
+  assign pk_second_valid = pk_tn_valid[TURNS*NQUERY+LANES+:LANES];
+  assign pk_second_hash  = pk_tn_hash[(TURNS*NQUERY+LANES)*HW+:LANES*HW];
 
-  // Lanes that take a query, from the count alone: the first query of lane
-  // l has rank (l - w) mod 32, and the second 32 more.
   always @* begin
-    for (j = 0; j < LANES; j = j + 1) begin
-      pk_rel[j*LANE_W+:LANE_W] = j[LANE_W-1:0] - pk_wpos_q[LANE_W-1:0];
-      pk_sel_valid[j] = ({1'b0, pk_rel[j*LANE_W+:LANE_W]} < pk_issued);
-      pk_sel_valid[LANES+j] = ({1'b1, pk_rel[j*LANE_W+:LANE_W]} < pk_issued);
-    end
-    pk_sel_valid = pk_sel_valid & {NQUERY{in_valid}};
+    pk_sel_valid = {pk_second_valid, pk_first_valid} &
+        {NQUERY{in_valid && !in_uncorrectable && !pk_follow}};
   end
 
   // Tags: rank r goes to slot r mod 16 of entry e + r / 16. The rank of each
@@ -389,14 +388,14 @@ module jl_bf_pack #(
   // 32 more, which only lanes with a first rank below 16 can have.
   always @* begin
     for (j = 0; j < LANES; j = j + 1) begin
-      pk_target[j*LANE_W+:LANE_W] = j[LANE_W-1:0] - pk_turn_q;
+      pk_target[j*LANE_W+:LANE_W] = j[LANE_W-1:0] - pk_wpos_q[LANE_W-1:0];
     end
     for (j = 0; j < LANES; j = j + 1) begin
-      pk_entry_at = pk_entry_q + {{(RA_AW - 1) {1'b0}}, pk_target[j*LANE_W+SLOT_W]};
+      pk_entry_at = pk_next_entry_q + {{(RA_AW - 1) {1'b0}}, pk_target[j*LANE_W+SLOT_W]};
       pk_tag_entry = {ENTRY_W{1'b0}};
       pk_tag_entry[RA_AW-1:0] = pk_entry_at;
       pk_sel_tag[j*TAG_W+:TAG_W] = {pk_tag_entry, pk_target[j*LANE_W+:SLOT_W]};
-      pk_entry_at = pk_entry_q + {{(RA_AW - 2) {1'b0}}, 2'd2};
+      pk_entry_at = pk_next_entry_q + {{(RA_AW - 2) {1'b0}}, 2'd2};
       pk_tag_entry[RA_AW-1:0] = pk_entry_at;
       pk_sel_tag[(LANES+j)*TAG_W+:TAG_W] = {pk_tag_entry, pk_target[j*LANE_W+:SLOT_W]};
     end
@@ -408,9 +407,7 @@ module jl_bf_pack #(
     end
   end
 
-  // Pack register control, stream position, entry pointer and probe-work
-  // surplus. The stream position after the lookup in the pack register is
-  // the lanes' write position in the next cycle.
+  // pack register control, stream position, entry pointer and probe-work surplus
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pk_valid_q       <= 1'b0;
@@ -434,15 +431,12 @@ module jl_bf_pack #(
   end
 
   // Pack register data, loaded every cycle and read only with pk_valid_q.
-  // The hashes are kept inverted, so that each flop's inverted output feeds
-  // the group step without an inverter, one cell less a bit.
-  assign pk_hash = ~pk_hash_n_q;
+  // The queries are kept inverted, so that each flop's inverted output
+  // drives the lanes without an inverter, one cell less a bit.
+  assign pk_query_q = ~pk_query_n_q;
 
   always @(posedge clk) begin
-    pk_hash_n_q <= ~pk_in_step_hash[INNER_STAGES*JL_NLONG*HW+:JL_NLONG*HW];
-    pk_count_q <= pk_group_count;
-    pk_gap_q <= pk_group_gap;
-    pk_turn_q <= pk_wpos_q[LANE_W-1:0];
+    pk_query_n_q <= ~pk_query;
     pk_entry_q <= pk_next_entry_q;
     pk_span_q <= {1'b0, pk_span};
     pk_total_q <= pk_total;

@@ -1,7 +1,6 @@
 // Assertions of the filter stage front end: pack register, lanes and issue
 
-// Pack register and the queries formed from it: placement, tags, record
-// and credit surpluses
+// Pack register: query placement, tags, record and credit surpluses
 module jl_bf_pack_chk #(
     parameter RA_AW = 6,
     parameter POS_W = 10
@@ -12,7 +11,7 @@ module jl_bf_pack_chk #(
     input wire               in_valid,
     input wire               pk_valid_q,
     input wire [       63:0] pk_query_valid_q,
-    input wire [(64*63)-1:0] pk_query,
+    input wire [(64*63)-1:0] pk_query_q,
     input wire [  POS_W-1:0] pk_wpos_q,
     input wire [  RA_AW-1:0] pk_entry_q,
     input wire [        2:0] pk_span_q,
@@ -81,7 +80,7 @@ module jl_bf_pack_chk #(
     for (int j = 0; j < 64; j++) begin
       if (pk_query_valid_q[j]) begin
         automatic int rank = ((j % 32) - int'(w_q[4:0]) + 32) % 32 + (j >= 32 ? 32 : 0);
-        automatic logic [9:0] tag = pk_query[j*63+53+:10];
+        automatic logic [9:0] tag = pk_query_q[j*63+53+:10];
         automatic int entry = (int'(pk_entry_q) + rank / 16) % ENTRIES;
         automatic int offset = (int'(tag[9:4]) - int'(pk_entry_q) + ENTRIES) % ENTRIES;
         if (rank >= int'(pk_total_q) || offset >= int'(pk_span_q) || int'(tag[9:4]) != entry ||
@@ -223,7 +222,7 @@ module jl_bf_lanes_chk #(
       if (n > ROWS) count_ok = 1'b0;
       if (in_load && n + int'(in_valid[l]) + int'(in_valid[32+l]) > ROWS) room_ok = 1'b0;
       if (in_valid[32+l] && !in_valid[l]) pair_ok = 1'b0;
-      if (head_valid[l] != (n != 0)) head_ok = 1'b0;
+      if (head_valid[l] != (n != 0 || in_valid[l])) head_ok = 1'b0;
       if (n != 0) empty = 1'b0;
     end
   end
@@ -242,7 +241,7 @@ module jl_bf_lanes_chk #(
 
   a_head_valid :
   assert property (head_ok)
-  else $error("lane head valid differs from its count");
+  else $error("lane head valid differs from its count and the pack register");
 
   // the lanes take the query valid bits without the load flag
   a_load_valid :
@@ -441,7 +440,7 @@ bind jl_bf_pack jl_bf_pack_chk #(
     .in_valid        (in_valid),
     .pk_valid_q      (pk_valid_q),
     .pk_query_valid_q(pk_query_valid_q),
-    .pk_query        (pk_query),
+    .pk_query_q      (pk_query_q),
     .pk_wpos_q       (pk_wpos_q),
     .pk_entry_q      (pk_entry_q),
     .pk_span_q       (pk_span_q),
