@@ -1,10 +1,11 @@
 // Filter lane queues. Lane l holds the queries of stream positions l mod 32
-// in order, takes up to two of them a cycle from the pack logic and offers
-// its oldest as head. A query's row is its stream position over 32, so the
-// two queries of a cycle go to an even and an odd row, and each half of the
-// rows is written from one source. The oldest unissued position of the
-// stream is found from the number of queries each lane holds, and its
-// advance is returned as query credits in the same cycle.
+// in order, takes up to two of them a cycle from the pack register and
+// offers its oldest as head, or the pack register query directly when it is
+// empty. A query's row is its stream position over 32, so the two queries
+// of a cycle go to an even and an odd row, and each half of the rows is
+// written from one source. The oldest unissued position of the stream is
+// found from the number of queries each lane holds, and its advance is
+// returned as query credits in the same cycle.
 module jl_bf_lanes #(
     parameter ROWS  = 16,
     parameter POS_W = 10
@@ -102,6 +103,7 @@ module jl_bf_lanes #(
       wire [     QUERY_W-1:0] ln_query_first;
       wire [     QUERY_W-1:0] ln_query_second;
       wire [      BANK_W-1:0] ln_bank_first;
+      wire [      BANK_W-1:0] ln_bank_second;
 
       assign ln_even = ~ln_even_n_q;
       assign ln_odd = ~ln_odd_n_q;
@@ -109,6 +111,7 @@ module jl_bf_lanes #(
       assign ln_query_first = in_query[gl*QUERY_W+:QUERY_W];
       assign ln_query_second = in_query[(LANES+gl)*QUERY_W+:QUERY_W];
       assign ln_bank_first = ln_query_first[BANK_LSB+:BANK_W];
+      assign ln_bank_second = ln_query_second[BANK_LSB+:BANK_W];
 
       // Row m is at m / 2 of the even or the odd half. The write row's parity
       // decides which of the pair goes to which half.
@@ -121,6 +124,9 @@ module jl_bf_lanes #(
         ln_to_odd  = ln_wr_odd ? ln_query_first : ln_query_second;
       end
 
+      // Every query is written, also one that an empty lane issues in the
+      // cycle it arrives, whose row the read pointer then skips. The row
+      // enables then do not wait for the late pop from the issue stage.
       always @* begin
         ln_wr = (ln_wr_q & {ROWS{ln_first[gl]}}) |
             ({ln_wr_q[ROWS-2:0], ln_wr_q[ROWS-1]} & {ROWS{ln_second[gl]}});
@@ -139,18 +145,24 @@ module jl_bf_lanes #(
         end
       end
 
-      assign head_valid[gl] = !ln_empty_q;
-      assign head_query[gl*QUERY_W+:QUERY_W] = ln_row_head;
-      assign head_bank[gl*BANK_W+:BANK_W] = ln_bank_q;
+      assign head_valid[gl] = !ln_empty_q || ln_first[gl];
+      assign head_query[gl*QUERY_W+:QUERY_W] = ln_empty_q ? ln_query_first : ln_row_head;
+      assign head_bank[gl*BANK_W+:BANK_W] = ln_empty_q ? ln_bank_first : ln_bank_q;
       assign ln_count[gl*CNT_W+:CNT_W] = ln_count_q;
 
       // Bank of the next head row. Without a pop the head row stays, or it
       // is the first query written to an empty lane. With a pop it is the row
-      // after the head, which this cycle's first query writes when the lane
-      // holds one.
+      // after the head, which this cycle's first or second query writes when
+      // the lane holds fewer than two.
       always @* begin
         ln_bank_stay = ln_empty_q ? ln_bank_first : ln_bank_q;
-        ln_bank_pop  = (ln_count_q == {{(CNT_W - 1) {1'b0}}, 1'b1}) ? ln_bank_first : ln_row_next_bank;
+        if (ln_count_q >= 5'd2) begin
+          ln_bank_pop = ln_row_next_bank;
+        end else if (ln_count_q == 5'd1) begin
+          ln_bank_pop = ln_bank_first;
+        end else begin
+          ln_bank_pop = ln_bank_second;
+        end
       end
 
       // Pointers, count and empty flag. The count with this cycle's writes is
@@ -199,7 +211,7 @@ module jl_bf_lanes #(
     end
   endgenerate
 
-  // Oldest position. Lane l holds n queries, counting those it takes now, at
+  // Oldest position. Lane l holds n queries, counting the pack register, at
   // positions N - 32n to N - 32, where N is the first position at or after
   // the write position w that falls in lane l. The oldest query is therefore
   // in a lane that holds the most, and among those in the first lane from
