@@ -116,6 +116,9 @@ localparam [JL_KEY_W*JL_BF_BANK_W-1:0] JL_SEED_BANK_FIXED = {
 localparam JL_BF_LANES = 32;
 localparam JL_BF_LANE_ROWS = 16;
 localparam JL_BF_QDEPTH = 6;
+// an engine write copy serves 2^JL_BF_WR_GROUP_AW banks; one a bank keeps the
+// parity tree of each bank on the pins of its own RAM
+localparam JL_BF_WR_GROUP_AW = 0;
 localparam JL_BF_RA_AW = 6;
 localparam JL_BF_RA_SLOTS = 16;
 localparam JL_BF_RA_SLOT_W = 4;
