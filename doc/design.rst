@@ -1069,6 +1069,63 @@ whatever the other lanes do. Returning a credit when a query issues would
 not be safe: a lane stuck behind a busy bank could be handed more queries
 than it holds, while the count over all lanes stayed within the pool.
 
+Probe-work credits. A lookup that arrives in cycle t (``idx_bf_valid``)
+has reserved ``R`` probe-work credits (16 for IPv4, 48 for IPv6), and ``Q``
+is the count of its queried lengths (0 for an uncorrectable entry). In the
+filter stage it holds credits only for its unanswered queries and its
+positive answers, and every credit comes back to ``jl_req`` exactly once,
+either from ``jl_bf`` or from ``jl_prb``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - credits
+     - returned
+     - on ``bf_req_pcredit_ret`` in
+   * - ``R - Q``, the surplus
+     - by ``jl_bf``, counted from the mask
+     - t+2
+   * - one per negative answer
+     - by ``jl_bf``, counted over the 32 answer registers
+     - c+2, where c is the cycle the answer is in its bank's answer
+       register
+   * - one per positive answer of a lookup sent to ``jl_prb``
+     - by ``jl_prb``, one per probe and the rest when the lookup ends
+     - never
+   * - ``Q - P`` of a follower, where ``P`` is the count of positive
+       lengths it takes from its leader (0 when it goes to ``jl_rob``)
+     - by ``jl_bf``, at release
+     - r+2, where r is the cycle it leaves the ring (the cycle before it
+       is in the release register)
+
+A lookup that is not a follower and goes to ``jl_rob`` has had every
+query answered negative, so it has nothing left to return at release, and
+one that goes to ``jl_prb`` hands its positive answers on as the probe
+work of its positive lengths. A follower issues no query, so it holds
+``Q``, its leader's queried count, until its release. An uncorrectable
+entry and a mask with none of the family's lengths give ``Q = 0``, so
+such a lookup returns its whole reservation at t+2, whether it is bypassed
+or not.
+
+In each cycle the output register takes the pack's surplus, the
+registered count of the previous cycle's negative answers, the returns of
+the release register and the carry, and the port carries their sum up to
+127. Three returns of one cycle can exceed that (48 + 32 + 2 x 48), and the
+excess waits in the carry, wide enough for the whole pool, so the port is
+never early and a credit is late only while the sum is above 127. A reset
+clears the carry, the count and every pool together.
+
+For example, an IPv6 lookup A arrives at t with 10 queried lengths in 10
+different banks, and an identical lookup B, a follower, arrives at t+1.
+Both reserve 48. The port carries 38 at t+2 for A and 38 at t+3 for B. A's
+answers are in the answer registers at t+4, nine negative and one
+positive, and the positive one gets a port in that cycle. A and B leave
+the ring together at t+4, both for ``jl_prb`` with the same positive
+length. At t+6 the port carries 9 for A's negative answers and 9 for B
+(``Q - P = 10 - 1``), 18 in all, and ``jl_prb`` returns A's and B's last
+credit with their probes. Had all ten answers been negative, both would
+go to ``jl_rob`` and the port would carry 10 + 10 at t+6.
+
 Lanes
 ~~~~~
 
@@ -1116,15 +1173,30 @@ incoming one when none waits) gives the word, and every waiting or incoming
 query for that word becomes read. The RAM is addressed straight from this
 pick, so a query that finds its bank idle is read in the cycle it arrives.
 The read word (65 bits with parity) is tested in the next cycle and also
-kept in the bank's held-word register. Each cycle the bank answers its
-lowest-numbered read query, by selecting the six bits of the word (RAM
-output in the first cycle of a group, held word after) and ANDing them; a
-bad parity makes the answer positive. An answer is (valid, positive, tag),
-registered at the bank, and its entry is freed. The bank may read when at
-most one read query remains to be answered, so a new word reaches the
-tester only after the previous group is done. A bank answers one query a
-cycle, which matches the one word it reads a cycle, and coalescing saves
-reads and RAM power rather than answer slots.
+kept in the bank's held-word register. The bank answers its lowest-numbered
+read query in every cycle in which its answer register is free, by
+selecting the six bits of the word (RAM output in the first cycle of a
+group, held word after) and ANDing them; a bad parity makes the answer
+positive. An answer is (valid, positive, tag), registered at the bank, and
+its entry is freed when it is answered.
+
+Reassembly takes every negative answer in the cycle it is in the answer
+register, but writes positive answers through only four ports (see
+"Reassembly"). A positive answer stays in the answer register until
+reassembly takes it, and the register is free in a cycle in which it holds
+no answer, a negative one, or a positive one that is taken in that cycle.
+While it waits, the bank answers nothing else and its entries stay queued.
+
+The bank may read when no read query remains, or when one remains and the
+answer register holds no positive answer, so the last query of a group is
+answered in the read cycle and a new word reaches the tester only after the
+previous group is done. The read rule looks only at the answer register and
+not at the port grant of the cycle, which keeps the grant off the RAM
+enable. A bank answers one query a cycle, which matches the one word it
+reads a cycle, and coalescing saves reads and RAM power rather than answer
+slots. A positive answer that waits for a port costs its bank a cycle for
+each cycle it waits, and one more read cycle when it held the last query of
+a group.
 
 An engine write takes the RAM in a cycle in which the bank does not read,
 or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
@@ -1137,12 +1209,47 @@ Reassembly
 
 Reassembly is a ring of 64 entries of sixteen slots in arrival order. A
 lookup takes ``span`` adjacent entries, allocated in the pack register
-cycle, and its first entry holds the lookup's record. Every entry holds a
-pending and a positive bit per slot, and the pending bits of the lookup's
-``k`` slots are set at allocation. The 32 answer ports clear pending bits
-and set positive bits through a decode of their tags. A lookup is complete
-when none of its entries has a pending slot, counting this cycle's answers,
-so a lookup can leave in the cycle its last answer arrives.
+cycle, and its record goes into a record store. Every entry holds a count
+of its unanswered slots and a positive bit per slot. At allocation the
+lookup's entry ``j`` (from 0) gets the count ``min(16, k - 16j)``, or 0 for
+a follower and a lookup with no query, and its sixteen positive bits are
+cleared. A lookup is complete when the counts of all its entries are zero,
+counting this cycle's answers, so a lookup can leave in the cycle its last
+answer arrives.
+
+Answers. In every cycle each entry's count goes down by the number of this
+cycle's answers to it that count, which is a 6-bit decode of the entry part
+of each answer port's tag and a count over the 32 ports for each entry. A
+negative answer counts in the cycle it is in its bank's answer register.
+Positive answers are rare (about one per probed lookup, plus false
+positives at about 0.003 per query), so they are written through four
+positive ports, each serving eight banks (port ``g`` takes banks ``8g`` to
+``8g + 7``). Each port takes one positive answer a cycle, round-robin from
+the bank after the one it took last, sets the positive bit of the answer's
+tag and lets the answer count. A positive answer that gets no port stays in
+its bank (see "Bank") and counts only in the cycle its bit is written, so a
+lookup is never complete with a positive bit still to come. A waiting
+answer gets its port within eight cycles. A lookup whose positive answers
+leave banks of one port in the same cycle is released one cycle later for
+each answer that waits. A word with bad parity makes every query of its
+group positive, and a lookup positive at every length (the worst case of
+the 1,024-cycle bound) sends 48 positive answers. Such lookups pass at four
+positive answers a cycle, well above the one probe a cycle of each probe
+lane that takes them.
+
+Records. A lookup's record holds its context (slot, family, prefix, short
+match and uncorrectable flag, 99 bits), its queried mask (48), its
+follower bit and its span, 150 bits in all. ``k``, the group counts of the
+positive-length stage and the lookup's queried count are all functions of
+the mask and the follower bit, and are computed again at release. The
+records are kept in two stores of 32, the even and the odd lookups in the
+order they were stored, each with a write pointer and a one-hot read
+pointer. The head lookup and the one after it are always in different
+stores, so each store needs one 32-way read select, where one store of 64
+records would need two 64-way selects. The ring holds at most 64 lookups,
+because each takes at least one entry, so neither store can overflow. A
+head-parity bit tells which store holds the head, and it changes when one
+lookup is released and stays when two are.
 
 Release. Arrival is one lookup a cycle, so release must be able to run
 faster, or every cycle in which the head waits for an answer would be lost
@@ -1154,33 +1261,34 @@ port (``bf_prb0_*`` for even slots, ``bf_prb1_*`` for odd ones), and
 ``jl_rob`` takes lookups with no positive length on two ports split the
 same way (``bf_rob0_*`` and ``bf_rob1_*``). Each lookup therefore has its
 own port whatever the other one does, and the pair leaves whenever both are
-complete. Every entry is judged
-as if it were the head (complete, any positive slot, and the same for the
-lookup that starts after its span), so the release, the ports and the pair
-are single-bit selects by the head pointer, and both possible next head
-pointers are summed before the pair is known.
+complete. The head's first entry is a one-hot pointer into the ring, and
+the first entry of the lookup after it is that pointer turned by the
+head's span. Each entry's zero flag, and the flags of the two entries
+after it, are selected by these pointers, as are the positive bits of the
+three entries from each pointer (masked by the span), so the release, the
+ports and the pair are single-bit selects, and both possible next head
+pointers are formed before the pair is known.
 
 A lookup with no positive slot goes to ``jl_rob`` from the release
 register. A lookup with a positive slot takes one more stage: the release
 register holds its positive slots in rank order (three entries of
-sixteen), and the positive-length stage of its port computes the ranks of
-its queried mask again and sets bit ``i`` of ``bf_prb*_pos`` when length
+sixteen) and its queried mask, and the positive-length stage of its port
+counts the queried lengths in each group of eight, sums the counts of the
+groups above each group, and sets bit ``i`` of ``bf_prb*_pos`` when length
 ``17 + i`` is queried and the slot of its rank is positive. Storing the
-ranks of every lookup instead would cost 288 bits an entry. A follower takes
-the positive lengths of the lookup released just before it, which is its
-leader, and goes to the other probe port or, with its leader, to
+ranks of every lookup instead would cost 288 bits a record. A follower
+takes the positive slots of the lookup released just before it, which is
+its leader, and goes to the other probe port or, with its leader, to
 ``jl_rob``; when the leader is released in the same cycle or is still in
 its positive-length stage, the follower takes the value that stage
-produces. The release register cycle returns ``popcount(mask) -
-popcount(positive slots)`` probe-work credits for each lookup sent to
-``jl_prb`` and ``popcount(mask)`` for one sent to ``jl_rob`` (a follower
-uses its leader's positives), and the span of each released lookup as entry
-credits. With two releases and an arrival a cycle can return up to 144
-probe-work credits, more than ``bf_req_pcredit_ret`` carries (127), and the
-excess goes out in later cycles from a carry register wide enough for the
-whole pool. The release ports carry different slots
-in a cycle, and ``jl_rob`` stores each result by slot, so a lookup sent to
-``jl_rob`` may arrive a cycle before an older one sent to ``jl_prb``.
+produces. A lookup with no query that is not a follower and arrives at an
+empty ring goes to the release register in its allocation cycle and takes
+no record. The release
+ports carry different slots in a cycle, and ``jl_rob`` stores each result
+by slot, so a lookup sent to ``jl_rob`` may arrive a cycle before an older
+one sent to ``jl_prb``. The release register returns the span of each
+released lookup as entry credits, and a follower's probe-work credits as
+given in "Credits".
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -1388,7 +1496,16 @@ Full queues
    * - bank queue (6)
      - the lane head waits
    * - answers (1 a bank)
-     - the bank does not read until at most one answer remains
+     - the bank does not read until at most one answer remains and its
+       answer register holds no positive answer
+   * - positive ports (4, one for eight banks)
+     - the positive answer stays in its bank's answer register, and the
+       bank answers nothing else until a port takes it
+   * - record stores (2 x 32)
+     - never overflow: each stored lookup takes at least one of the 64
+       entries, and the stores take even and odd lookups in turn
+   * - probe-work return (127 a cycle)
+     - the excess waits in the carry
    * - repair report (1 a bank, queue of 4)
      - the word is reported again at its next read
    * - error log (1 a cycle)
@@ -1423,10 +1540,20 @@ measured cost of the previous design's parts (its input buffer took 3.7
 cells a stored bit, a four-entry bank 1,840 cells, a 48-way select of 53
 bits about 1,560 cells). The measured column is the synthesis of ``jl_bf``
 alone at full size with the parts kept as units (``tools/synth.tcl`` with
-``SYNTH_TOP=jl_bf`` and the parts in ``SYNTH_UNITS``). The stage misses its
+``SYNTH_TOP=jl_bf`` and the parts in ``SYNTH_UNITS``). The stage missed its
 cap, most of all in reassembly, where the answer decode onto 1,024 slots,
 the records and the head judged at every entry came to twice the share,
-and in the lanes, at 3.9 cells a stored bit.
+and in the lanes, at 3.9 cells a stored bit. The reassembly row below
+gives that measurement until the reworked reassembly is synthesized.
+
+The reworked reassembly is estimated at about 50,000 cells: the entry
+counts with the 6-bit decode of each answer port and the per-entry count
+over 32 ports (about 12,000), the 1,024 positive bits and their four ports
+(about 6,000), 64 records of 150 bits in two stores of 32 with one read
+select each (about 27,000), and the release register with two
+positive-length stages (about 6,000). The counts per entry replace a decode
+of 32 tags onto 1,024 slots, and the two stores replace two 64-way selects
+of 190-bit records.
 
 .. list-table::
    :header-rows: 1
@@ -1456,8 +1583,9 @@ and in the lanes, at 3.9 cells a stored bit.
    * - reassembly
      - 55,000
      - 120,347
-     - 64 x 16 slots, 32 answer ports decoded onto 1,024 slots, 64 lookup
-       records, release of two, two positive-length stages
+     - entry counts and 32 answer ports decoded onto 64 entries, 1,024
+       positive bits through four ports, 64 records in two stores, release
+       of two, two positive-length stages
    * - parity and top
      - 10,000
      - 5,697
