@@ -1188,15 +1188,13 @@ no answer, a negative one, or a positive one that is taken in that cycle.
 While it waits, the bank answers nothing else and its entries stay queued.
 
 The bank may read when no read query remains, or when one remains and the
-answer register holds no positive answer, so the last query of a group is
+answer register is free in that cycle, so the last query of a group is
 answered in the read cycle and a new word reaches the tester only after the
-previous group is done. The read rule looks only at the answer register and
-not at the port grant of the cycle, which keeps the grant off the RAM
-enable. A bank answers one query a cycle, which matches the one word it
-reads a cycle, and coalescing saves reads and RAM power rather than answer
-slots. A positive answer that waits for a port costs its bank a cycle for
-each cycle it waits, and one more read cycle when it held the last query of
-a group.
+previous group is done. A bank answers one query a cycle, which matches the
+one word it reads a cycle, and coalescing saves reads and RAM power rather
+than answer slots. A positive answer that waits for a port costs its bank
+a cycle for each cycle it waits. The port pick works on the answer
+registers and reaches the bank's RAM enable through a few gates.
 
 An engine write takes the RAM in a cycle in which the bank does not read,
 or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
@@ -1497,7 +1495,7 @@ Full queues
      - the lane head waits
    * - answers (1 a bank)
      - the bank does not read until at most one answer remains and its
-       answer register holds no positive answer
+       answer register is free
    * - positive ports (4, one for eight banks)
      - the positive answer stays in its bank's answer register, and the
        bank answers nothing else until a port takes it
