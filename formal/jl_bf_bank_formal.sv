@@ -19,6 +19,7 @@ module jl_bf_bank_formal #(
     input logic [    BF_WORD_AW-1:0] init_addr,
     input logic                      pick,
     input logic                      pick_port,
+    input logic                      ans_take,
     input logic [              64:0] ram_any
 );
 
@@ -67,6 +68,7 @@ module jl_bf_bank_formal #(
       .ans_valid_q(ans_valid_q),
       .ans_pos_q  (ans_pos_q),
       .ans_tag_q  (ans_tag_q),
+      .ans_take   (ans_take),
       .freed_q    (freed_q),
       .perr_q     (perr_q),
       .perr_word_q(perr_word_q),
@@ -108,6 +110,8 @@ module jl_bf_bank_formal #(
   logic                  answer_due_q;
   logic [     RAM_W-1:0] answer_data_q;
   logic                  answer_late_q;
+  logic                  hold_q;
+  logic [     TAG_W-1:0] hold_tag_q;
 
   wire [DEPTH-1:0] slot0 = dut.bk_slot0;
   wire [DEPTH-1:0] slot1 = dut.bk_slot1;
@@ -136,6 +140,7 @@ module jl_bf_bank_formal #(
       track_data_ok_q <= 1'b0;
       answered_q      <= 1'b0;
       answer_due_q    <= 1'b0;
+      hold_q          <= 1'b0;
     end else begin
       answer_due_q <= tracked_given;
       if (take) begin
@@ -151,6 +156,8 @@ module jl_bf_bank_formal #(
         answer_data_q <= track_data_ok_q ? track_data_q : ram_rdata;
         answer_late_q <= track_data_ok_q;
       end
+      hold_q     <= ans_valid_q && ans_pos_q && !ans_take;
+      hold_tag_q <= ans_tag_q;
       if (take || tracked_given) begin
         track_read_q    <= take && dut.bk_read &&
             (pick_port ? dut.bk_in_cover[1] : dut.bk_in_cover[0]);
@@ -159,7 +166,7 @@ module jl_bf_bank_formal #(
       end else if (track_q) begin
         if (dut.bk_read_q[track_idx_q]) begin
           track_read_q <= 1'b1;
-          track_age_q  <= track_age_q + 3'd1;
+          if (dut.bk_ans_free) track_age_q <= track_age_q + 3'd1;
         end else if (dut.bk_cover[track_idx_q]) begin
           track_read_q <= 1'b1;
         end
@@ -193,7 +200,11 @@ module jl_bf_bank_formal #(
           (dut.bk_rd_b_q && dut.bk_data == ram_rdata)));
       a_value : assert (!(answered_q && answer_due_q) || ans_pos_q == answer_pos_q);
       a_parity : assert (!(answered_q && answer_due_q && ^answer_data_q) || ans_pos_q);
-      // once read it is answered within DEPTH cycles
+      // a positive answer stays until it is taken, and a word is read only
+      // when the group before it is answered by then
+      a_hold : assert (!hold_q || (ans_valid_q && ans_pos_q && ans_tag_q == hold_tag_q));
+      a_read_group : assert (!dut.bk_read || (dut.bk_read_q & ~give) == '0);
+      // once read it is answered within DEPTH cycles of a free answer register
       a_freed : assert (!answer_due_q || !dut.bk_valid_q[track_idx_q]);
       a_rate : assert (!track_q || track_age_q <= 3'(DEPTH - 1));
       a_read_subset : assert ((dut.bk_read_q & ~dut.bk_valid_q) == '0);
@@ -231,6 +242,7 @@ module jl_bf_bank_formal #(
       c_bad : cover (answered_q && answer_due_q && ^answer_data_q);
       c_port1_last : cover (in_valid == 2'b10 && $countones(occupied) == DEPTH - 1 && take);
       c_swap : cover (dut.bk_in_swap && dut.bk_read);
+      c_held_read : cover (hold_q && track_q && track_read_q);
     end
   end
 

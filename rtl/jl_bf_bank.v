@@ -3,8 +3,10 @@
 // none waits) picks the word, and every waiting or incoming query for that
 // word is marked read. The word is tested against one read query a cycle,
 // from the RAM output in the first cycle and from the held copy after, and
-// the bank reads again only when at most one read query remains. An engine
-// write takes the RAM in a cycle without a read, or at once when urgent.
+// the bank reads again only when at most one read query remains. A positive
+// answer stays in the answer register until reassembly takes it, and the
+// bank answers nothing else meanwhile. An engine write takes the RAM in a
+// cycle without a read, or at once when urgent.
 module jl_bf_bank #(
     parameter BF_WORD_AW = 12,
     parameter TAG_W = 10,
@@ -36,6 +38,7 @@ module jl_bf_bank #(
     output reg                   ans_valid_q,
     output reg                   ans_pos_q,
     output reg  [     TAG_W-1:0] ans_tag_q,
+    input  wire                  ans_take,
     output reg                   freed_q,
     output reg                   perr_q,
     output reg  [BF_WORD_AW-1:0] perr_word_q,
@@ -83,6 +86,7 @@ module jl_bf_bank #(
   reg     [                 1:0] bk_in_cover;
   reg     [     DEPTH*DEPTH-1:0] bk_age_next;
   reg                            bk_one_left;
+  reg                            bk_none_left;
 
   // answers
   reg     [           DEPTH-1:0] bk_give0;
@@ -94,6 +98,9 @@ module jl_bf_bank #(
   reg                            bk_set0;
 
   wire                           bk_any_wait;
+  wire                           bk_ans_wait;
+  wire                           bk_ans_free;
+  wire                           bk_may_read;
   wire                           bk_cand;
   wire                           bk_read_ok;
   wire                           bk_read;
@@ -106,12 +113,16 @@ module jl_bf_bank #(
   always @* begin
     bk_wait = bk_valid_q & ~bk_read_q;
     bk_one_left = ((bk_read_q & (bk_read_q - {{(DEPTH - 1) {1'b0}}, 1'b1})) == {DEPTH{1'b0}});
+    bk_none_left = (bk_read_q == {DEPTH{1'b0}});
   end
 
+  assign bk_ans_wait = ans_valid_q && ans_pos_q;
+  assign bk_ans_free = !bk_ans_wait || ans_take;
+  assign bk_may_read = bk_none_left || (bk_one_left && bk_ans_free);
   assign bk_any_wait = |bk_wait;
   assign bk_cand = bk_any_wait || (in_valid != 2'b00);
-  assign bk_read_ok = bk_one_left && !init_go;
-  assign wr_claim = wr_req && !init_go && (!bk_cand || !bk_one_left || wr_urgent);
+  assign bk_read_ok = bk_may_read && !init_go;
+  assign wr_claim = wr_req && !init_go && (!bk_cand || !bk_may_read || wr_urgent);
   assign bk_read = bk_cand && bk_read_ok && !wr_claim;
   assign ram_en = init_go || wr_claim || bk_read;
   assign ram_we = init_go || wr_claim;
@@ -205,10 +216,10 @@ module jl_bf_bank #(
     end
   end
 
-  // the lowest read entry is answered
+  // the lowest read entry is answered when the answer register is free
   always @* begin
     bk_give0 = {DEPTH{1'b0}};
-    bk_found = 1'b0;
+    bk_found = !bk_ans_free;
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (bk_read_q[i] && !bk_found) begin
         bk_give0[i] = 1'b1;
@@ -253,10 +264,12 @@ module jl_bf_bank #(
           (bk_slot0 & {DEPTH{bk_in_cover[0]}}) | (bk_slot1 & {DEPTH{bk_in_cover[1]}});
       bk_age_q <= bk_age_next;
       bk_rd_b_q <= bk_read;
-      ans_valid_q <= bk_give_any0;
-      ans_pos_q <= bk_give_any0 && (bk_bad || bk_set0);
+      if (bk_ans_free) begin
+        ans_valid_q <= bk_give_any0;
+        ans_pos_q   <= bk_give_any0 && (bk_bad || bk_set0);
+      end
       freed_q <= bk_give_any0;
-      perr_q <= bk_rd_b_q && ^ram_rdata;
+      perr_q  <= bk_rd_b_q && ^ram_rdata;
     end
   end
 
@@ -278,7 +291,9 @@ module jl_bf_bank #(
   always @(posedge clk) begin
     bk_word_b_q <= ram_addr;
     perr_word_q <= bk_word_b_q;
-    ans_tag_q   <= bk_tag0;
+    if (bk_ans_free) begin
+      ans_tag_q <= bk_tag0;
+    end
     if (bk_rd_b_q) begin
       bk_held_q <= ram_rdata;
     end
