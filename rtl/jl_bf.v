@@ -128,7 +128,10 @@ module jl_bf #(
   wire                          bf_pk_follow;
   wire    [       JL_NLONG-1:0] bf_pk_queried;
   wire    [          CTX_W-1:0] bf_pk_ctx;
+  // the positive-length stages count the groups from the mask themselves
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [        ABOVE_W-1:0] bf_pk_group_above;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [                6:0] bf_pk_pcredit;
   wire    [                5:0] bf_pk_qcredit;
   wire    [                1:0] bf_pk_ecredit;
@@ -298,6 +301,7 @@ module jl_bf #(
   // banks
   wire [                  NANS-1:0] bf_ans_valid;
   wire [                  NANS-1:0] bf_ans_pos;
+  wire [                  NANS-1:0] bf_ans_take;
   wire [            NANS*TAG_W-1:0] bf_ans_tag;
   wire [           JL_BF_BANKS-1:0] bf_perr;
   wire [JL_BF_BANKS*BF_WORD_AW-1:0] bf_perr_word;
@@ -342,6 +346,7 @@ module jl_bf #(
           .ans_valid_q(bf_ans_valid[gb]),
           .ans_pos_q  (bf_ans_pos[gb]),
           .ans_tag_q  (bf_ans_tag[gb*TAG_W+:TAG_W]),
+          .ans_take   (bf_ans_take[gb]),
           .freed_q    (bf_freed[gb]),
           .perr_q     (bf_perr[gb]),
           .perr_word_q(bf_perr_word[gb*BF_WORD_AW+:BF_WORD_AW]),
@@ -366,13 +371,14 @@ module jl_bf #(
   endgenerate
 
   // reassembly
-  wire [            6:0] bf_rel_credit;
-  wire [            3:0] bf_rel_ecredit;
+  wire [           6:0] bf_rel_credit;
+  wire [           5:0] bf_neg_credit;
+  wire [           3:0] bf_rel_ecredit;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        RA_AW:0] bf_ra_occupancy;
-  wire [RA_DEPTH*16-1:0] bf_ra_pending;
-  wire                   bf_ra_pair;
+  wire [       RA_AW:0] bf_ra_occupancy;
+  wire [RA_DEPTH*5-1:0] bf_ra_open;
+  wire                  bf_ra_pair;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jl_bf_reasm #(
@@ -386,11 +392,11 @@ module jl_bf #(
       .alloc_total       (bf_pk_total),
       .alloc_follow      (bf_pk_follow),
       .alloc_queried     (bf_pk_queried),
-      .alloc_group_above (bf_pk_group_above),
       .alloc_ctx         (bf_pk_ctx),
       .ans_valid         (bf_ans_valid),
       .ans_pos           (bf_ans_pos),
       .ans_tag           (bf_ans_tag),
+      .ans_take          (bf_ans_take),
       .prb0_valid_q      (bf_prb0_valid),
       .prb0_slot_q       (bf_prb0_slot),
       .prb0_family_q     (bf_prb0_family),
@@ -418,11 +424,12 @@ module jl_bf #(
       .rob1_nh_q         (bf_rob1_nh),
       .rob1_len_q        (bf_rob1_len),
       .credit_ret        (bf_rel_credit),
+      .neg_credit_q      (bf_neg_credit),
       .ecredit_ret       (bf_rel_ecredit),
       .stat_positives_q  (bf_stat_positives),
       .occupancy         (bf_ra_occupancy),
       .pair              (bf_ra_pair),
-      .pending           (bf_ra_pending)
+      .open_count        (bf_ra_open)
   );
 
   always @* begin
@@ -430,11 +437,12 @@ module jl_bf #(
   end
 
   // Credit returns, registered once. The query and entry surpluses of the
-  // arriving lookup, the lanes' return and the release returns are summed
-  // in the cycle they are known, because every register on the credit loop
-  // holds each reservation a cycle longer. Two releases and an arrival can
-  // return up to 144 probe-work credits, more than the port carries, so the
-  // excess waits in a carry that can hold the whole pool.
+  // arriving lookup, the lanes' return, the release returns and the count of
+  // the last cycle's negative answers are summed in the cycle they are
+  // known, because every register on the credit loop holds each reservation
+  // a cycle longer. One cycle can return up to 176 probe-work credits, more
+  // than the port carries, so the excess waits in a carry that can hold the
+  // whole pool.
   localparam CARRY_W = 10;
   localparam [CARRY_W-1:0] PRET_MAX = 10'd127;
 
@@ -442,7 +450,8 @@ module jl_bf #(
   wire [CARRY_W-1:0] bf_pcredit_sum;
   wire               bf_pcredit_over;
 
-  assign bf_pcredit_sum  = {3'b000, bf_pk_pcredit} + {3'b000, bf_rel_credit} + bf_pcredit_carry_q;
+  assign bf_pcredit_sum = {3'b000, bf_pk_pcredit} + {3'b000, bf_rel_credit} +
+      {4'b0000, bf_neg_credit} + bf_pcredit_carry_q;
   assign bf_pcredit_over = (bf_pcredit_sum > PRET_MAX);
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,11 +1,10 @@
 // Positive lengths of a released lookup, from its positive slots in rank
 // order. The rank of a queried length is the count of queried lengths in the
-// groups of eight above its own (group_above) plus those above it in its
-// group.
+// groups of eight above its own plus those above it in its group, and the
+// group counts are taken again here from the queried mask.
 module jl_bf_poslen (
     input  wire [47:0] queried,
     input  wire [47:0] by_rank,
-    input  wire [35:0] group_above,
     output reg  [47:0] pos
 );
 
@@ -20,22 +19,40 @@ module jl_bf_poslen (
   localparam LOCAL_W = 3;
   localparam SEG_W = JL_NLONG + GROUP;
 
-  integer               g;
-  integer               j;
-  integer               k;
+  integer                     g;
+  integer                     j;
+  integer                     k;
+
+  // queried lengths in each group, and in the groups above each group
+  reg     [     NGROUP*4-1:0] pl_group_count;
+  reg     [NGROUP*RANK_W-1:0] pl_above;
+
+  always @* begin
+    for (g = 0; g < NGROUP; g = g + 1) begin
+      pl_group_count[g*4+:4] = 4'd0;
+      for (j = 0; j < GROUP; j = j + 1) begin
+        pl_group_count[g*4+:4] = pl_group_count[g*4+:4] + {3'd0, queried[g*GROUP+j]};
+      end
+    end
+    pl_above[(NGROUP-1)*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+    for (g = NGROUP - 2; g >= 0; g = g - 1) begin
+      pl_above[g*RANK_W+:RANK_W] = pl_above[(g+1)*RANK_W+:RANK_W] +
+          {2'b00, pl_group_count[(g+1)*4+:4]};
+    end
+  end
 
   // the shifted slots, of which the low eight are used
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [  SEG_W-1:0] pl_shifted;
+  reg [  SEG_W-1:0] pl_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg     [  GROUP-1:0] pl_seg;
-  reg     [LOCAL_W-1:0] pl_local;
+  reg [  GROUP-1:0] pl_seg;
+  reg [LOCAL_W-1:0] pl_local;
 
   // Ranks past the lookup's last slot never occur, so the zeros shifted in
   // are never selected.
   always @* begin
     for (g = 0; g < NGROUP; g = g + 1) begin
-      pl_shifted = {{GROUP{1'b0}}, by_rank} >> group_above[g*RANK_W+:RANK_W];
+      pl_shifted = {{GROUP{1'b0}}, by_rank} >> pl_above[g*RANK_W+:RANK_W];
       pl_seg = pl_shifted[GROUP-1:0];
       for (j = 0; j < GROUP; j = j + 1) begin
         pl_local = {LOCAL_W{1'b0}};

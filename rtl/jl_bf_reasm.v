@@ -1,11 +1,12 @@
 // Reassembly of each lookup's filter answers, in arrival order. A lookup
-// takes span adjacent entries of sixteen slots in a ring, with its record and
-// a valid bit in the first, and the answer ports clear pending and set
-// positive bits by tag. Every entry is judged as if it were the head, with
-// the lookup after it, so the oldest lookup and the next one leave in the
-// cycle both are complete by single-bit selects of the head. Each goes to the
-// port of its slot's parity: to jl_rob from the release register, or to
-// jl_prb through that port's positive-length stage.
+// takes span adjacent entries of sixteen slots in a ring, and each entry
+// keeps a count of its unanswered slots and a positive bit per slot. Negative
+// answers count at once, and positive ones when one of four ports writes
+// their bit, so a bank keeps a positive answer until its port takes it. The
+// records sit in two stores, even and odd lookups, so the head and the lookup
+// after it are each one select of 32, and both leave in the cycle they are
+// complete, to jl_rob from the release register or to jl_prb through the
+// positive-length stage of their port.
 module jl_bf_reasm #(
     parameter RA_AW = 6
 ) (
@@ -18,12 +19,12 @@ module jl_bf_reasm #(
     input wire [      5:0] alloc_total,
     input wire             alloc_follow,
     input wire [     47:0] alloc_queried,
-    input wire [     35:0] alloc_group_above,
     input wire [     98:0] alloc_ctx,
 
-    input wire [              31:0] ans_valid,
-    input wire [              31:0] ans_pos,
-    input wire [(32*(RA_AW+4))-1:0] ans_tag,
+    input  wire [              31:0] ans_valid,
+    input  wire [              31:0] ans_pos,
+    input  wire [(32*(RA_AW+4))-1:0] ans_tag,
+    output reg  [              31:0] ans_take,
 
     output reg        prb0_valid_q,
     output reg [ 6:0] prb0_slot_q,
@@ -53,12 +54,13 @@ module jl_bf_reasm #(
     output reg [19:0] rob1_nh_q,
     output reg [ 6:0] rob1_len_q,
 
-    output reg  [                6:0] credit_ret,
-    output reg  [                3:0] ecredit_ret,
-    output reg  [                6:0] stat_positives_q,
-    output wire [            RA_AW:0] occupancy,
-    output wire                       pair,
-    output wire [((1<<RA_AW)*16)-1:0] pending
+    output reg  [               6:0] credit_ret,
+    output reg  [               5:0] neg_credit_q,
+    output reg  [               3:0] ecredit_ret,
+    output reg  [               6:0] stat_positives_q,
+    output wire [           RA_AW:0] occupancy,
+    output wire                      pair,
+    output wire [((1<<RA_AW)*5)-1:0] open_count
 );
 
   // the shared list holds every unit's constants
@@ -71,11 +73,17 @@ module jl_bf_reasm #(
   localparam SLOT_W = JL_BF_RA_SLOT_W;
   localparam TAG_W = RA_AW + SLOT_W;
   localparam NANS = 32;
+  localparam NPOS = 4;
+  localparam GROUP = NANS / NPOS;
+  localparam GROUP_W = 3;
+  localparam CNT_W = 5;
+  localparam HIT_W = 6;
   localparam MAX_SPAN = JL_BF_MAX_SPAN;
   localparam SPAN_W = 2;
-  localparam ABOVE_W = 36;
-  localparam TOTAL_W = 6;
   localparam NPORT = 2;
+
+  // record stores, even and odd lookups
+  localparam STORE_N = DEPTH / 2;
 
   // context fields
   localparam CTX_W = 99;
@@ -86,6 +94,13 @@ module jl_bf_reasm #(
   localparam CX_SLEN = 73;
   localparam CX_SNH = 78;
   localparam CX_UNC = 98;
+
+  // record fields
+  localparam RC_CTX = 0;
+  localparam RC_QUERIED = CTX_W;
+  localparam RC_FOLLOW = RC_QUERIED + JL_NLONG;
+  localparam RC_SPAN = RC_FOLLOW + 1;
+  localparam REC_W = RC_SPAN + SPAN_W;
 
   // jl_rob result of a lookup sent there: kind, next hop and length
   localparam ROB_W = JL_KIND_W + JL_NH_W + JL_LEN_W;
@@ -103,193 +118,276 @@ module jl_bf_reasm #(
     end
   endfunction
 
-  integer                      a;
-  integer                      e;
-  integer                      j;
-  integer                      p;
-  integer                      s;
+  function [6:0] count48;
+    input [JL_NLONG-1:0] bits;
+    integer n;
+    begin
+      count48 = 7'd0;
+      for (n = 0; n < JL_NLONG; n = n + 1) begin
+        count48 = count48 + {6'd0, bits[n]};
+      end
+    end
+  endfunction
+
+  integer a;
+  integer e;
+  integer g;
+  integer i;
+  integer j;
+  integer p;
+  integer s;
 
   // ring pointers; the head also one-hot
-  reg     [           RA_AW:0] ra_head_q;
-  reg     [           RA_AW:0] ra_tail_q;
-  reg     [         DEPTH-1:0] ra_head_oh_q;
+  reg [RA_AW:0] ra_head_q;
+  reg [RA_AW:0] ra_tail_q;
+  reg [DEPTH-1:0] ra_head_oh_q;
 
   // slot state
-  reg     [   DEPTH*NSLOT-1:0] ra_pend_q;
-  reg     [   DEPTH*NSLOT-1:0] ra_spos_q;
+  reg [DEPTH*CNT_W-1:0] ra_count_q;
+  reg [DEPTH*NSLOT-1:0] ra_spos_q;
 
-  // lookup records, in the first entry of each lookup
-  reg     [         DEPTH-1:0] ra_valid_q;
-  reg     [   DEPTH*CTX_W-1:0] ra_ctx_q;
-  reg     [DEPTH*JL_NLONG-1:0] ra_queried_q;
-  reg     [ DEPTH*ABOVE_W-1:0] ra_above_q;
-  reg     [ DEPTH*TOTAL_W-1:0] ra_total_q;
-  reg     [  DEPTH*SPAN_W-1:0] ra_span_q;
-  reg     [         DEPTH-1:0] ra_follow_q;
+  // lookups in the ring, and the store of the head
+  reg [RA_AW:0] ra_lookups_q;
+  reg ra_head_store_q;
+  reg ra_wr_store_q;
 
   // positive slots by rank of the lookup released last
-  reg     [      JL_NLONG-1:0] ra_last_spos_q;
+  reg [JL_NLONG-1:0] ra_last_spos_q;
 
-  wire                         ra_empty;
+  wire ra_empty;
 
-  assign ra_empty  = !(|(ra_head_oh_q & ra_valid_q));
-  assign occupancy = ra_tail_q - ra_head_q;
-  assign pending   = ra_pend_q;
+  assign ra_empty   = (ra_lookups_q == {(RA_AW + 1) {1'b0}});
+  assign occupancy  = ra_tail_q - ra_head_q;
+  assign open_count = ra_count_q;
 
-  // answers of every bank, by entry and slot
-  reg [DEPTH*NSLOT-1:0] ra_hit;
-  reg [DEPTH*NSLOT-1:0] ra_set;
+  // Positive ports. Port g serves banks 8g to 8g + 7 round-robin, from the
+  // bank after the one it took last.
+  reg [NPOS*GROUP_W-1:0] ra_rr_q;
+  reg [NPOS-1:0] ra_pw_valid;
+  reg [NPOS*TAG_W-1:0] ra_pw_tag;
+  reg [NPOS*GROUP_W-1:0] ra_pw_bank;
+  reg [GROUP-1:0] ra_pw_req;
+  reg [GROUP-1:0] ra_pw_above;
+  reg [GROUP_W-1:0] ra_pw_last;
+  reg ra_pw_found;
 
   always @* begin
-    ra_hit = {(DEPTH * NSLOT) {1'b0}};
-    ra_set = {(DEPTH * NSLOT) {1'b0}};
-    for (a = 0; a < NANS; a = a + 1) begin
-      if (ans_valid[a]) begin
-        ra_hit[ans_tag[a*TAG_W+:TAG_W]] = 1'b1;
-        if (ans_pos[a]) begin
-          ra_set[ans_tag[a*TAG_W+:TAG_W]] = 1'b1;
+    ans_take   = {NANS{1'b0}};
+    ra_pw_tag  = {(NPOS * TAG_W) {1'b0}};
+    ra_pw_bank = {(NPOS * GROUP_W) {1'b0}};
+    for (g = 0; g < NPOS; g = g + 1) begin
+      ra_pw_req  = ans_valid[g*GROUP+:GROUP] & ans_pos[g*GROUP+:GROUP];
+      ra_pw_last = ra_rr_q[g*GROUP_W+:GROUP_W];
+      for (i = 0; i < GROUP; i = i + 1) begin
+        ra_pw_above[i] = ra_pw_req[i] && (i > ra_pw_last);
+      end
+      ra_pw_found = 1'b0;
+      for (i = 0; i < GROUP; i = i + 1) begin
+        if (ra_pw_above[i] && !ra_pw_found) begin
+          ra_pw_found = 1'b1;
+          ra_pw_bank[g*GROUP_W+:GROUP_W] = i[GROUP_W-1:0];
+        end
+      end
+      for (i = 0; i < GROUP; i = i + 1) begin
+        if (ra_pw_req[i] && !ra_pw_found) begin
+          ra_pw_found = 1'b1;
+          ra_pw_bank[g*GROUP_W+:GROUP_W] = i[GROUP_W-1:0];
+        end
+      end
+      ra_pw_valid[g] = ra_pw_found;
+      for (i = 0; i < GROUP; i = i + 1) begin
+        if (ra_pw_found && ra_pw_bank[g*GROUP_W+:GROUP_W] == i[GROUP_W-1:0]) begin
+          ans_take[g*GROUP+i] = 1'b1;
+          ra_pw_tag[g*TAG_W+:TAG_W] = ans_tag[(g*GROUP+i)*TAG_W+:TAG_W];
         end
       end
     end
   end
 
-  // slot state after this cycle's answers
-  reg [DEPTH*NSLOT-1:0] ra_pend_now;
+  // answers that count this cycle: every negative one, and the positive
+  // ones whose bit is written
+  wire [NANS-1:0] ra_counted = ans_valid & (~ans_pos | ans_take);
+  wire [NANS-1:0] ra_negative = ans_valid & ~ans_pos;
+
+  // answers per entry
+  reg [DEPTH*HIT_W-1:0] ra_hits;
+  reg [DEPTH*NANS-1:0] ra_hit_at;
+
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      for (a = 0; a < NANS; a = a + 1) begin
+        ra_hit_at[e*NANS+a] = ra_counted[a] && (ans_tag[a*TAG_W+SLOT_W+:RA_AW] == e[RA_AW-1:0]);
+      end
+    end
+  end
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < DEPTH; ge = ge + 1) begin : g_hits
+      reg [16*2-1:0] sum2;
+      reg [ 8*3-1:0] sum3;
+      reg [ 4*4-1:0] sum4;
+      reg [ 2*5-1:0] sum5;
+
+      always @* begin
+        for (i = 0; i < 16; i = i + 1) begin
+          sum2[i*2+:2] = {1'b0, ra_hit_at[ge*NANS+2*i]} + {1'b0, ra_hit_at[ge*NANS+2*i+1]};
+        end
+        for (i = 0; i < 8; i = i + 1) begin
+          sum3[i*3+:3] = {1'b0, sum2[(2*i)*2+:2]} + {1'b0, sum2[(2*i+1)*2+:2]};
+        end
+        for (i = 0; i < 4; i = i + 1) begin
+          sum4[i*4+:4] = {1'b0, sum3[(2*i)*3+:3]} + {1'b0, sum3[(2*i+1)*3+:3]};
+        end
+        for (i = 0; i < 2; i = i + 1) begin
+          sum5[i*5+:5] = {1'b0, sum4[(2*i)*4+:4]} + {1'b0, sum4[(2*i+1)*4+:4]};
+        end
+        ra_hits[ge*HIT_W+:HIT_W] = {1'b0, sum5[0+:5]} + {1'b0, sum5[5+:5]};
+      end
+    end
+  endgenerate
+
+  // Counts after this cycle's answers. An entry never gets more answers than
+  // its count, so its top hit bit stays clear and the compare is the zero test.
+  reg [DEPTH*CNT_W-1:0] ra_count_now;
+  reg [DEPTH-1:0] ra_zero;
+
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      ra_count_now[e*CNT_W+:CNT_W] = ra_count_q[e*CNT_W+:CNT_W] - ra_hits[e*HIT_W+:CNT_W];
+      ra_zero[e] = (ra_count_q[e*CNT_W+:CNT_W] == ra_hits[e*HIT_W+:CNT_W]);
+    end
+  end
+
+  // positive bits written this cycle
   reg [DEPTH*NSLOT-1:0] ra_spos_now;
-  reg [      DEPTH-1:0] ra_clear;
+  reg [ NPOS*DEPTH-1:0] ra_pw_entry;
+  reg [ NPOS*NSLOT-1:0] ra_pw_slot;
 
   always @* begin
-    ra_pend_now = ra_pend_q & ~ra_hit;
-    ra_spos_now = ra_spos_q | ra_set;
+    for (g = 0; g < NPOS; g = g + 1) begin
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        ra_pw_entry[g*DEPTH+e] = ra_pw_valid[g] &&
+            (ra_pw_tag[g*TAG_W+SLOT_W+:RA_AW] == e[RA_AW-1:0]);
+      end
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        ra_pw_slot[g*NSLOT+s] = (ra_pw_tag[g*TAG_W+:SLOT_W] == s[SLOT_W-1:0]);
+      end
+    end
+    ra_spos_now = ra_spos_q;
     for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_clear[e] = (ra_pend_now[e*NSLOT+:NSLOT] == {NSLOT{1'b0}});
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        for (g = 0; g < NPOS; g = g + 1) begin
+          if (ra_pw_entry[g*DEPTH+e] && ra_pw_slot[g*NSLOT+s]) begin
+            ra_spos_now[e*NSLOT+s] = 1'b1;
+          end
+        end
+      end
     end
   end
 
-  // Each entry as the first of a lookup: complete, and its positive slots
-  // in rank order, below k only. Entry e + j holds ranks 16j to 16j + 15.
-  reg [         DEPTH-1:0] ra_done;
-  reg [         DEPTH-1:0] ra_any;
-  reg [DEPTH*JL_NLONG-1:0] ra_rank_pos;
-  reg [MAX_SPAN*NSLOT-1:0] ra_in_k;
-  reg [       TOTAL_W-1:0] ra_k;
-  reg [        SPAN_W-1:0] ra_span;
-  reg [         RA_AW-1:0] ra_at;
+  // record stores
+  reg [STORE_N*REC_W-1:0] ra_rec0_q;
+  reg [STORE_N*REC_W-1:0] ra_rec1_q;
+  reg [STORE_N-1:0] ra_rd0_oh_q;
+  reg [STORE_N-1:0] ra_rd1_oh_q;
+  reg [STORE_N-1:0] ra_wr0_oh_q;
+  reg [STORE_N-1:0] ra_wr1_oh_q;
+  reg [REC_W-1:0] ra_out0;
+  reg [REC_W-1:0] ra_out1;
 
   always @* begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_k = ra_total_q[e*TOTAL_W+:TOTAL_W];
-      ra_span = ra_span_q[e*SPAN_W+:SPAN_W];
-      for (j = 0; j < MAX_SPAN; j = j + 1) begin
-        for (s = 0; s < NSLOT; s = s + 1) begin
-          ra_in_k[j*NSLOT+s] = (ra_k > {j[1:0], s[SLOT_W-1:0]});
-        end
-      end
-      ra_done[e] = ra_valid_q[e];
-      for (j = 0; j < MAX_SPAN; j = j + 1) begin
+    ra_out0 = {REC_W{1'b0}};
+    ra_out1 = {REC_W{1'b0}};
+    for (i = 0; i < STORE_N; i = i + 1) begin
+      ra_out0 = ra_out0 | ({REC_W{ra_rd0_oh_q[i]}} & ra_rec0_q[i*REC_W+:REC_W]);
+      ra_out1 = ra_out1 | ({REC_W{ra_rd1_oh_q[i]}} & ra_rec1_q[i*REC_W+:REC_W]);
+    end
+  end
+
+  // the head lookup and the one after it
+  wire [REC_W-1:0] ra_head_rec = ra_head_store_q ? ra_out1 : ra_out0;
+  wire [REC_W-1:0] ra_next_rec = ra_head_store_q ? ra_out0 : ra_out1;
+  wire [CTX_W-1:0] ra_head_ctx = ra_head_rec[RC_CTX+:CTX_W];
+  wire [JL_NLONG-1:0] ra_head_queried = ra_head_rec[RC_QUERIED+:JL_NLONG];
+  wire ra_head_follow = ra_head_rec[RC_FOLLOW];
+  wire [SPAN_W-1:0] ra_head_span = ra_head_rec[RC_SPAN+:SPAN_W];
+  wire [CTX_W-1:0] ra_next_ctx = ra_next_rec[RC_CTX+:CTX_W];
+  wire [JL_NLONG-1:0] ra_next_queried = ra_next_rec[RC_QUERIED+:JL_NLONG];
+  wire ra_next_follow = ra_next_rec[RC_FOLLOW];
+  wire [SPAN_W-1:0] ra_next_span = ra_next_rec[RC_SPAN+:SPAN_W];
+  wire ra_head_valid = !ra_empty;
+  wire ra_next_valid = (ra_lookups_q > {{(RA_AW - 1) {1'b0}}, 2'd1});
+
+  // The first entry of the lookup after the head, and the one after that,
+  // one-hot: the head pointer turned by the spans.
+  function [DEPTH-1:0] turn;
+    input [DEPTH-1:0] oh;
+    input [SPAN_W-1:0] by;
+    begin
+      case (by)
+        2'd1: turn = {oh[DEPTH-2:0], oh[DEPTH-1]};
+        2'd2: turn = {oh[DEPTH-3:0], oh[DEPTH-1:DEPTH-2]};
+        2'd3: turn = {oh[DEPTH-4:0], oh[DEPTH-1:DEPTH-3]};
+        default: turn = oh;
+      endcase
+    end
+  endfunction
+
+  wire [DEPTH-1:0] ra_next_oh = turn(ra_head_oh_q, ra_head_span);
+  wire [DEPTH-1:0] ra_pair_oh = turn(ra_next_oh, ra_next_span);
+  wire [DEPTH-1:0] ra_head_oh_one = turn(ra_head_oh_q, 2'd1);
+
+  // Zero flags from the head's first entry on, offsets 0 to 5, selected in
+  // parallel with the records; the spans then pick among them.
+  reg [2*MAX_SPAN-1:0] ra_zero_at;
+  reg [MAX_SPAN-1:0] ra_next_zero;
+  reg [RA_AW-1:0] ra_at;
+
+  always @* begin
+    for (j = 0; j < 2 * MAX_SPAN; j = j + 1) begin
+      ra_zero_at[j] = 1'b0;
+      for (e = 0; e < DEPTH; e = e + 1) begin
         ra_at = e[RA_AW-1:0] + j[RA_AW-1:0];
-        if (j < ra_span) begin
-          ra_done[e] = ra_done[e] && ra_clear[ra_at];
-        end
-        ra_rank_pos[e*JL_NLONG+j*NSLOT+:NSLOT] = ra_spos_now[ra_at*NSLOT+:NSLOT] &
-            ra_in_k[j*NSLOT+:NSLOT];
+        ra_zero_at[j] = ra_zero_at[j] || (ra_head_oh_q[e] && ra_zero[ra_at]);
       end
-      ra_any[e] = (ra_rank_pos[e*JL_NLONG+:JL_NLONG] != {JL_NLONG{1'b0}});
+    end
+    for (j = 0; j < MAX_SPAN; j = j + 1) begin
+      case (ra_head_span)
+        2'd2: ra_next_zero[j] = ra_zero_at[j+2];
+        2'd3: ra_next_zero[j] = ra_zero_at[j+3];
+        default: ra_next_zero[j] = ra_zero_at[j+1];
+      endcase
     end
   end
 
-  // The lookup after each entry's lookup: its first entry one-hot, and the
-  // same judgement taken from there.
-  reg [DEPTH*DEPTH-1:0] ra_after_oh;
-  reg [      DEPTH-1:0] ra_next_done;
-  reg [      DEPTH-1:0] ra_next_oh;
-  reg [      DEPTH-1:0] ra_pair_oh;
-  reg [      RA_AW-1:0] ra_after;
+  wire ra_head_done = ra_head_valid && ra_zero_at[0] &&
+      (ra_head_span < 2'd2 || ra_zero_at[1]) && (ra_head_span < 2'd3 || ra_zero_at[2]);
+  wire ra_next_done = ra_next_valid && ra_next_zero[0] &&
+      (ra_next_span < 2'd2 || ra_next_zero[1]) && (ra_next_span < 2'd3 || ra_next_zero[2]);
 
-  always @* begin
-    ra_after_oh = {(DEPTH * DEPTH) {1'b0}};
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_next_done[e] = 1'b0;
-      for (j = 1; j <= MAX_SPAN; j = j + 1) begin
-        ra_after = e[RA_AW-1:0] + j[RA_AW-1:0];
-        if (ra_span_q[e*SPAN_W+:SPAN_W] == j[SPAN_W-1:0]) begin
-          ra_after_oh[e*DEPTH+:DEPTH] = {{(DEPTH - 1) {1'b0}}, 1'b1} << ra_after;
-          ra_next_done[e] = ra_done[ra_after];
-        end
-      end
-    end
-    ra_next_oh = {DEPTH{1'b0}};
-    ra_pair_oh = {DEPTH{1'b0}};
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_next_oh = ra_next_oh | ({DEPTH{ra_head_oh_q[e]}} & ra_after_oh[e*DEPTH+:DEPTH]);
-    end
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_pair_oh = ra_pair_oh | ({DEPTH{ra_next_oh[e]}} & ra_after_oh[e*DEPTH+:DEPTH]);
-    end
-  end
-
-  // the head lookup and the one after it, selected by the one-hot pointers
-  reg [   CTX_W-1:0] ra_head_ctx;
-  reg [JL_NLONG-1:0] ra_head_queried;
-  reg [ ABOVE_W-1:0] ra_head_above;
-  reg [ TOTAL_W-1:0] ra_head_total;
-  reg [  SPAN_W-1:0] ra_head_span;
-  reg                ra_head_follow;
+  // positive slots by rank of the head and the next lookup, within the span
   reg [JL_NLONG-1:0] ra_head_rank_pos;
-  reg                ra_head_done;
-  reg                ra_head_any;
-  reg                ra_head_next_done;
-  reg [   CTX_W-1:0] ra_next_ctx;
-  reg [JL_NLONG-1:0] ra_next_queried;
-  reg [ ABOVE_W-1:0] ra_next_above;
-  reg [ TOTAL_W-1:0] ra_next_total;
-  reg [  SPAN_W-1:0] ra_next_span;
-  reg                ra_next_follow;
   reg [JL_NLONG-1:0] ra_next_rank_pos;
-  reg                ra_next_any;
+  reg [RA_AW-1:0] ra_pos_at;
 
   always @* begin
-    ra_head_ctx       = {CTX_W{1'b0}};
-    ra_head_queried   = {JL_NLONG{1'b0}};
-    ra_head_above     = {ABOVE_W{1'b0}};
-    ra_head_total     = {TOTAL_W{1'b0}};
-    ra_head_span      = {SPAN_W{1'b0}};
-    ra_head_follow    = 1'b0;
-    ra_head_rank_pos  = {JL_NLONG{1'b0}};
-    ra_head_done      = 1'b0;
-    ra_head_any       = 1'b0;
-    ra_head_next_done = 1'b0;
-    ra_next_ctx       = {CTX_W{1'b0}};
-    ra_next_queried   = {JL_NLONG{1'b0}};
-    ra_next_above     = {ABOVE_W{1'b0}};
-    ra_next_total     = {TOTAL_W{1'b0}};
-    ra_next_span      = {SPAN_W{1'b0}};
-    ra_next_follow    = 1'b0;
-    ra_next_rank_pos  = {JL_NLONG{1'b0}};
-    ra_next_any       = 1'b0;
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_head_ctx = ra_head_ctx | ({CTX_W{ra_head_oh_q[e]}} & ra_ctx_q[e*CTX_W+:CTX_W]);
-      ra_head_queried = ra_head_queried |
-          ({JL_NLONG{ra_head_oh_q[e]}} & ra_queried_q[e*JL_NLONG+:JL_NLONG]);
-      ra_head_above = ra_head_above | ({ABOVE_W{ra_head_oh_q[e]}} & ra_above_q[e*ABOVE_W+:ABOVE_W]);
-      ra_head_total = ra_head_total | ({TOTAL_W{ra_head_oh_q[e]}} & ra_total_q[e*TOTAL_W+:TOTAL_W]);
-      ra_head_span = ra_head_span | ({SPAN_W{ra_head_oh_q[e]}} & ra_span_q[e*SPAN_W+:SPAN_W]);
-      ra_head_follow = ra_head_follow || (ra_head_oh_q[e] && ra_follow_q[e]);
-      ra_head_rank_pos = ra_head_rank_pos |
-          ({JL_NLONG{ra_head_oh_q[e]}} & ra_rank_pos[e*JL_NLONG+:JL_NLONG]);
-      ra_head_done = ra_head_done || (ra_head_oh_q[e] && ra_done[e]);
-      ra_head_any = ra_head_any || (ra_head_oh_q[e] && ra_any[e]);
-      ra_head_next_done = ra_head_next_done || (ra_head_oh_q[e] && ra_next_done[e]);
-      ra_next_ctx = ra_next_ctx | ({CTX_W{ra_next_oh[e]}} & ra_ctx_q[e*CTX_W+:CTX_W]);
-      ra_next_queried = ra_next_queried |
-          ({JL_NLONG{ra_next_oh[e]}} & ra_queried_q[e*JL_NLONG+:JL_NLONG]);
-      ra_next_above = ra_next_above | ({ABOVE_W{ra_next_oh[e]}} & ra_above_q[e*ABOVE_W+:ABOVE_W]);
-      ra_next_total = ra_next_total | ({TOTAL_W{ra_next_oh[e]}} & ra_total_q[e*TOTAL_W+:TOTAL_W]);
-      ra_next_span = ra_next_span | ({SPAN_W{ra_next_oh[e]}} & ra_span_q[e*SPAN_W+:SPAN_W]);
-      ra_next_follow = ra_next_follow || (ra_next_oh[e] && ra_follow_q[e]);
-      ra_next_rank_pos = ra_next_rank_pos |
-          ({JL_NLONG{ra_next_oh[e]}} & ra_rank_pos[e*JL_NLONG+:JL_NLONG]);
-      ra_next_any = ra_next_any || (ra_next_oh[e] && ra_any[e]);
+    ra_head_rank_pos = {JL_NLONG{1'b0}};
+    ra_next_rank_pos = {JL_NLONG{1'b0}};
+    for (j = 0; j < MAX_SPAN; j = j + 1) begin
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        ra_pos_at = e[RA_AW-1:0] + j[RA_AW-1:0];
+        ra_head_rank_pos[j*NSLOT+:NSLOT] = ra_head_rank_pos[j*NSLOT+:NSLOT] |
+            ({NSLOT{ra_head_oh_q[e]}} & ra_spos_now[ra_pos_at*NSLOT+:NSLOT]);
+        ra_next_rank_pos[j*NSLOT+:NSLOT] = ra_next_rank_pos[j*NSLOT+:NSLOT] |
+            ({NSLOT{ra_next_oh[e]}} & ra_spos_now[ra_pos_at*NSLOT+:NSLOT]);
+      end
+      if (j >= ra_head_span) begin
+        ra_head_rank_pos[j*NSLOT+:NSLOT] = {NSLOT{1'b0}};
+      end
+      if (j >= ra_next_span) begin
+        ra_next_rank_pos[j*NSLOT+:NSLOT] = {NSLOT{1'b0}};
+      end
     end
   end
 
@@ -298,103 +396,137 @@ module jl_bf_reasm #(
   // the lookup released just before it, which may be the head of this
   // cycle. A lookup with no query that arrives at an empty ring leaves in
   // its allocation cycle.
-  wire                ra_release;
-  wire                ra_pair;
-  wire                ra_bypass;
+  wire ra_release;
+  wire ra_pair;
+  wire ra_bypass;
   wire [JL_NLONG-1:0] ra_head_spos;
   wire [JL_NLONG-1:0] ra_next_spos;
-  wire                ra_head_to_prb;
-  wire                ra_next_to_prb;
-  wire                ra_head_odd;
+  wire ra_head_to_prb;
+  wire ra_next_to_prb;
+  wire ra_head_odd;
 
   assign ra_release = ra_head_done;
-  assign ra_pair = ra_release && ra_head_next_done;
-  assign ra_bypass = alloc_valid && ra_empty && !alloc_follow && (alloc_total == {TOTAL_W{1'b0}});
+  assign ra_pair = ra_release && ra_next_done;
+  assign ra_bypass = alloc_valid && ra_empty && !alloc_follow && (alloc_total == 6'd0);
   assign ra_head_spos = ra_head_follow ? ra_last_spos_q : ra_head_rank_pos;
   assign ra_next_spos = ra_next_follow ? ra_head_spos : ra_next_rank_pos;
-  assign ra_head_to_prb = ra_head_follow ? (ra_last_spos_q != {JL_NLONG{1'b0}}) : ra_head_any;
-  assign ra_next_to_prb = ra_next_follow ? ra_head_to_prb : ra_next_any;
+  assign ra_head_to_prb = (ra_head_spos != {JL_NLONG{1'b0}});
+  assign ra_next_to_prb = (ra_next_spos != {JL_NLONG{1'b0}});
   assign ra_head_odd = ra_empty ? alloc_ctx[CX_SLOT] : ra_head_ctx[CX_SLOT];
   assign pair = ra_pair;
 
-  // next head pointers, for one release and for a pair, both ready before
-  // the pair is known
+  // next head pointers, for one release and for a pair
   wire [RA_AW:0] ra_head_after = ra_head_q + {{(RA_AW - 1) {1'b0}}, ra_head_span};
   wire [RA_AW:0] ra_head_after_pair = ra_head_after + {{(RA_AW - 1) {1'b0}}, ra_next_span};
   wire [RA_AW:0] ra_head_one = ra_head_q + {{RA_AW{1'b0}}, 1'b1};
-  wire [DEPTH-1:0] ra_head_oh_one = {ra_head_oh_q[DEPTH-2:0], ra_head_oh_q[DEPTH-1]};
 
-  // entries taken by the lookup in the pack register; the span widened
-  // past the pointer, of which the low bits are used
+  // Entries taken by the lookup in the pack register. Entry j of it gets
+  // min(16, k - 16j) open slots, none for a follower.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RA_AW+3:0] ra_alloc_span_w = {{(RA_AW + 1) {1'b0}}, alloc_span};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire ra_alloc_store = alloc_valid && !ra_bypass;
   reg [DEPTH-1:0] ra_alloc_take;
-  reg [DEPTH-1:0] ra_alloc_first;
-  reg [DEPTH*NSLOT-1:0] ra_alloc_pend;
+  reg [MAX_SPAN*CNT_W-1:0] ra_alloc_open;
+  reg [DEPTH*CNT_W-1:0] ra_alloc_count;
   reg [RA_AW-1:0] ra_alloc_off;
+  reg [5:0] ra_alloc_left;
 
   always @* begin
-    ra_alloc_pend = {(DEPTH * NSLOT) {1'b0}};
+    for (j = 0; j < MAX_SPAN; j = j + 1) begin
+      ra_alloc_left = alloc_total - {j[1:0], 4'd0};
+      if (alloc_follow || alloc_total <= {j[1:0], 4'd0}) begin
+        ra_alloc_open[j*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      end else if (ra_alloc_left >= 6'd16) begin
+        ra_alloc_open[j*CNT_W+:CNT_W] = 5'd16;
+      end else begin
+        ra_alloc_open[j*CNT_W+:CNT_W] = ra_alloc_left[CNT_W-1:0];
+      end
+    end
     for (e = 0; e < DEPTH; e = e + 1) begin
       ra_alloc_off = e[RA_AW-1:0] - alloc_entry;
       ra_alloc_take[e] = alloc_valid && ({3'b000, ra_alloc_off} < {{RA_AW{1'b0}}, alloc_span});
-      ra_alloc_first[e] = alloc_valid && !ra_bypass && (ra_alloc_off == {RA_AW{1'b0}});
-      for (s = 0; s < NSLOT; s = s + 1) begin
-        ra_alloc_pend[e*NSLOT+s] = !alloc_follow &&
-            (alloc_total > {ra_alloc_off[1:0], s[SLOT_W-1:0]});
-      end
+      case (ra_alloc_off[1:0])
+        2'd1: ra_alloc_count[e*CNT_W+:CNT_W] = ra_alloc_open[1*CNT_W+:CNT_W];
+        2'd2: ra_alloc_count[e*CNT_W+:CNT_W] = ra_alloc_open[2*CNT_W+:CNT_W];
+        default: ra_alloc_count[e*CNT_W+:CNT_W] = ra_alloc_open[0+:CNT_W];
+      endcase
     end
   end
 
-  // ring and slot state
+  // ring, counts and positive bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ra_head_q      <= {(RA_AW + 1) {1'b0}};
-      ra_tail_q      <= {(RA_AW + 1) {1'b0}};
-      ra_head_oh_q   <= {{(DEPTH - 1) {1'b0}}, 1'b1};
-      ra_pend_q      <= {(DEPTH * NSLOT) {1'b0}};
-      ra_spos_q      <= {(DEPTH * NSLOT) {1'b0}};
-      ra_valid_q     <= {DEPTH{1'b0}};
-      ra_last_spos_q <= {JL_NLONG{1'b0}};
+      ra_head_q       <= {(RA_AW + 1) {1'b0}};
+      ra_tail_q       <= {(RA_AW + 1) {1'b0}};
+      ra_head_oh_q    <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      ra_count_q      <= {(DEPTH * CNT_W) {1'b0}};
+      ra_spos_q       <= {(DEPTH * NSLOT) {1'b0}};
+      ra_lookups_q    <= {(RA_AW + 1) {1'b0}};
+      ra_head_store_q <= 1'b0;
+      ra_wr_store_q   <= 1'b0;
+      ra_rd0_oh_q     <= {{(STORE_N - 1) {1'b0}}, 1'b1};
+      ra_rd1_oh_q     <= {{(STORE_N - 1) {1'b0}}, 1'b1};
+      ra_wr0_oh_q     <= {{(STORE_N - 1) {1'b0}}, 1'b1};
+      ra_wr1_oh_q     <= {{(STORE_N - 1) {1'b0}}, 1'b1};
+      ra_last_spos_q  <= {JL_NLONG{1'b0}};
+      ra_rr_q         <= {(NPOS * GROUP_W) {1'b1}};
     end else begin
       for (e = 0; e < DEPTH; e = e + 1) begin
         if (ra_alloc_take[e]) begin
-          ra_pend_q[e*NSLOT+:NSLOT] <= ra_alloc_pend[e*NSLOT+:NSLOT];
-          ra_spos_q[e*NSLOT+:NSLOT] <= {NSLOT{1'b0}};
-          ra_valid_q[e]             <= ra_alloc_first[e];
+          ra_count_q[e*CNT_W+:CNT_W] <= ra_alloc_count[e*CNT_W+:CNT_W];
+          ra_spos_q[e*NSLOT+:NSLOT]  <= {NSLOT{1'b0}};
         end else begin
-          ra_pend_q[e*NSLOT+:NSLOT] <= ra_pend_now[e*NSLOT+:NSLOT];
-          ra_spos_q[e*NSLOT+:NSLOT] <= ra_spos_now[e*NSLOT+:NSLOT];
-          if (ra_release && ra_head_oh_q[e] || ra_pair && ra_next_oh[e]) begin
-            ra_valid_q[e] <= 1'b0;
-          end
+          ra_count_q[e*CNT_W+:CNT_W] <= ra_count_now[e*CNT_W+:CNT_W];
+          ra_spos_q[e*NSLOT+:NSLOT]  <= ra_spos_now[e*NSLOT+:NSLOT];
+        end
+      end
+      for (g = 0; g < NPOS; g = g + 1) begin
+        if (ra_pw_valid[g]) begin
+          ra_rr_q[g*GROUP_W+:GROUP_W] <= ra_pw_bank[g*GROUP_W+:GROUP_W];
         end
       end
       if (alloc_valid) begin
         ra_tail_q <= ra_tail_q + ra_alloc_span_w[RA_AW:0];
+      end
+      ra_lookups_q <= ra_lookups_q + {{RA_AW{1'b0}}, ra_alloc_store} -
+          {{RA_AW{1'b0}}, ra_release} - {{RA_AW{1'b0}}, ra_pair};
+      if (ra_alloc_store) begin
+        ra_wr_store_q <= !ra_wr_store_q;
+        if (ra_wr_store_q) begin
+          ra_wr1_oh_q <= {ra_wr1_oh_q[STORE_N-2:0], ra_wr1_oh_q[STORE_N-1]};
+        end else begin
+          ra_wr0_oh_q <= {ra_wr0_oh_q[STORE_N-2:0], ra_wr0_oh_q[STORE_N-1]};
+        end
+      end
+      if (ra_release && (ra_pair || !ra_head_store_q)) begin
+        ra_rd0_oh_q <= {ra_rd0_oh_q[STORE_N-2:0], ra_rd0_oh_q[STORE_N-1]};
+      end
+      if (ra_release && (ra_pair || ra_head_store_q)) begin
+        ra_rd1_oh_q <= {ra_rd1_oh_q[STORE_N-2:0], ra_rd1_oh_q[STORE_N-1]};
       end
       if (ra_bypass) begin
         ra_head_q      <= ra_head_one;
         ra_head_oh_q   <= ra_head_oh_one;
         ra_last_spos_q <= {JL_NLONG{1'b0}};
       end else if (ra_release) begin
-        ra_head_q      <= ra_pair ? ra_head_after_pair : ra_head_after;
-        ra_head_oh_q   <= ra_pair ? ra_pair_oh : ra_next_oh;
-        ra_last_spos_q <= ra_pair ? ra_next_spos : ra_head_spos;
+        ra_head_q       <= ra_pair ? ra_head_after_pair : ra_head_after;
+        ra_head_oh_q    <= ra_pair ? ra_pair_oh : ra_next_oh;
+        ra_head_store_q <= ra_pair ? ra_head_store_q : !ra_head_store_q;
+        ra_last_spos_q  <= ra_pair ? ra_next_spos : ra_head_spos;
       end
     end
   end
 
+  wire [REC_W-1:0] ra_alloc_rec = {alloc_span[SPAN_W-1:0], alloc_follow, alloc_queried, alloc_ctx};
+
   always @(posedge clk) begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      if (ra_alloc_first[e]) begin
-        ra_ctx_q[e*CTX_W+:CTX_W]           <= alloc_ctx;
-        ra_queried_q[e*JL_NLONG+:JL_NLONG] <= alloc_queried;
-        ra_above_q[e*ABOVE_W+:ABOVE_W]     <= alloc_group_above;
-        ra_total_q[e*TOTAL_W+:TOTAL_W]     <= alloc_total;
-        ra_span_q[e*SPAN_W+:SPAN_W]        <= alloc_span[SPAN_W-1:0];
-        ra_follow_q[e]                     <= alloc_follow;
+    for (i = 0; i < STORE_N; i = i + 1) begin
+      if (ra_alloc_store && !ra_wr_store_q && ra_wr0_oh_q[i]) begin
+        ra_rec0_q[i*REC_W+:REC_W] <= ra_alloc_rec;
+      end
+      if (ra_alloc_store && ra_wr_store_q && ra_wr1_oh_q[i]) begin
+        ra_rec1_q[i*REC_W+:REC_W] <= ra_alloc_rec;
       end
     end
   end
@@ -405,8 +537,7 @@ module jl_bf_reasm #(
   reg [NPORT-1:0] ra_port_valid;
   reg [NPORT*CTX_W-1:0] ra_port_ctx;
   reg [NPORT*JL_NLONG-1:0] ra_port_queried;
-  reg [NPORT*ABOVE_W-1:0] ra_port_above;
-  reg [NPORT*TOTAL_W-1:0] ra_port_total;
+  reg [NPORT-1:0] ra_port_follow;
   reg [NPORT*SPAN_W-1:0] ra_port_span;
   reg [NPORT*JL_NLONG-1:0] ra_port_spos;
   reg [NPORT-1:0] ra_port_prb;
@@ -420,8 +551,7 @@ module jl_bf_reasm #(
         ra_port_valid[p] = ra_bypass && ra_port_head;
         ra_port_ctx[p*CTX_W+:CTX_W] = alloc_ctx;
         ra_port_queried[p*JL_NLONG+:JL_NLONG] = {JL_NLONG{1'b0}};
-        ra_port_above[p*ABOVE_W+:ABOVE_W] = {ABOVE_W{1'b0}};
-        ra_port_total[p*TOTAL_W+:TOTAL_W] = {TOTAL_W{1'b0}};
+        ra_port_follow[p] = 1'b0;
         ra_port_span[p*SPAN_W+:SPAN_W] = 2'd1;
         ra_port_spos[p*JL_NLONG+:JL_NLONG] = {JL_NLONG{1'b0}};
         ra_port_prb[p] = 1'b0;
@@ -429,8 +559,7 @@ module jl_bf_reasm #(
         ra_port_valid[p] = ra_release;
         ra_port_ctx[p*CTX_W+:CTX_W] = ra_head_ctx;
         ra_port_queried[p*JL_NLONG+:JL_NLONG] = ra_head_queried;
-        ra_port_above[p*ABOVE_W+:ABOVE_W] = ra_head_above;
-        ra_port_total[p*TOTAL_W+:TOTAL_W] = ra_head_total;
+        ra_port_follow[p] = ra_head_follow;
         ra_port_span[p*SPAN_W+:SPAN_W] = ra_head_span;
         ra_port_spos[p*JL_NLONG+:JL_NLONG] = ra_head_spos;
         ra_port_prb[p] = ra_head_to_prb;
@@ -438,8 +567,7 @@ module jl_bf_reasm #(
         ra_port_valid[p] = ra_pair;
         ra_port_ctx[p*CTX_W+:CTX_W] = ra_next_ctx;
         ra_port_queried[p*JL_NLONG+:JL_NLONG] = ra_next_queried;
-        ra_port_above[p*ABOVE_W+:ABOVE_W] = ra_next_above;
-        ra_port_total[p*TOTAL_W+:TOTAL_W] = ra_next_total;
+        ra_port_follow[p] = ra_next_follow;
         ra_port_span[p*SPAN_W+:SPAN_W] = ra_next_span;
         ra_port_spos[p*JL_NLONG+:JL_NLONG] = ra_next_spos;
         ra_port_prb[p] = ra_next_to_prb;
@@ -450,10 +578,9 @@ module jl_bf_reasm #(
 
   reg [NPORT-1:0] ra_rel_valid_q;
   reg [NPORT-1:0] ra_rel_prb_q;
+  reg [NPORT-1:0] ra_rel_follow_q;
   reg [NPORT*(CTX_W-1)-1:0] ra_rel_ctx_q;
   reg [NPORT*JL_NLONG-1:0] ra_rel_queried_q;
-  reg [NPORT*ABOVE_W-1:0] ra_rel_above_q;
-  reg [NPORT*TOTAL_W-1:0] ra_rel_total_q;
   reg [NPORT*SPAN_W-1:0] ra_rel_span_q;
   reg [NPORT*JL_NLONG-1:0] ra_rel_spos_q;
 
@@ -475,8 +602,7 @@ module jl_bf_reasm #(
     for (p = 0; p < NPORT; p = p + 1) begin
       ra_rel_ctx_q[p*(CTX_W-1)+:CTX_W-1]     <= ra_port_ctx[p*CTX_W+:CTX_W-1];
       ra_rel_queried_q[p*JL_NLONG+:JL_NLONG] <= ra_port_queried[p*JL_NLONG+:JL_NLONG];
-      ra_rel_above_q[p*ABOVE_W+:ABOVE_W]     <= ra_port_above[p*ABOVE_W+:ABOVE_W];
-      ra_rel_total_q[p*TOTAL_W+:TOTAL_W]     <= ra_port_total[p*TOTAL_W+:TOTAL_W];
+      ra_rel_follow_q[p]                     <= ra_port_follow[p];
       ra_rel_span_q[p*SPAN_W+:SPAN_W]        <= ra_port_span[p*SPAN_W+:SPAN_W];
       ra_rel_spos_q[p*JL_NLONG+:JL_NLONG]    <= ra_port_spos[p*JL_NLONG+:JL_NLONG];
     end
@@ -486,9 +612,10 @@ module jl_bf_reasm #(
     {rob1_kind_q, rob1_nh_q, rob1_len_q} <= ra_port_rob[ROB_W+:ROB_W];
   end
 
-  // Credit returns of the release register: a lookup's queried lengths
-  // less its positive slots as probe-work credits, and its span as entry
-  // credits. A lookup sent to jl_rob has no positive slot.
+  // Credit returns of the release register. A follower holds its leader's
+  // queried count and returns what the positive lengths it takes do not
+  // cover; any other lookup has returned its negative answers already. Each
+  // released lookup returns its span as entry credits.
   reg [6:0] ra_pos_count;
   reg [6:0] ra_pos_sum;
   reg [6:0] ra_work_sum;
@@ -499,25 +626,37 @@ module jl_bf_reasm #(
     ra_work_sum = 7'd0;
     ra_span_sum = 4'd0;
     for (p = 0; p < NPORT; p = p + 1) begin
-      ra_pos_count = 7'd0;
-      for (j = 0; j < JL_NLONG; j = j + 1) begin
-        ra_pos_count = ra_pos_count + {6'd0, ra_rel_spos_q[p*JL_NLONG+j]};
-      end
+      ra_pos_count = count48(ra_rel_spos_q[p*JL_NLONG+:JL_NLONG]);
       if (ra_rel_valid_q[p]) begin
         ra_pos_sum  = ra_pos_sum + ra_pos_count;
-        ra_work_sum = ra_work_sum + {1'b0, ra_rel_total_q[p*TOTAL_W+:TOTAL_W]} - ra_pos_count;
         ra_span_sum = ra_span_sum + {2'b00, ra_rel_span_q[p*SPAN_W+:SPAN_W]};
+        if (ra_rel_follow_q[p]) begin
+          ra_work_sum = ra_work_sum + count48(ra_rel_queried_q[p*JL_NLONG+:JL_NLONG]) -
+              ra_pos_count;
+        end
       end
     end
     credit_ret  = ra_work_sum;
     ecredit_ret = ra_span_sum;
   end
 
+  // negative answers of the cycle, returned from a register
+  reg [5:0] ra_neg_sum;
+
+  always @* begin
+    ra_neg_sum = 6'd0;
+    for (a = 0; a < NANS; a = a + 1) begin
+      ra_neg_sum = ra_neg_sum + {5'd0, ra_negative[a]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_positives_q <= 7'd0;
+      neg_credit_q     <= 6'd0;
     end else begin
       stat_positives_q <= ra_pos_sum;
+      neg_credit_q     <= ra_neg_sum;
     end
   end
 
@@ -528,10 +667,9 @@ module jl_bf_reasm #(
   generate
     for (gp = 0; gp < NPORT; gp = gp + 1) begin : g_poslen
       jl_bf_poslen u_poslen (
-          .queried    (ra_rel_queried_q[gp*JL_NLONG+:JL_NLONG]),
-          .by_rank    (ra_rel_spos_q[gp*JL_NLONG+:JL_NLONG]),
-          .group_above(ra_rel_above_q[gp*ABOVE_W+:ABOVE_W]),
-          .pos        (ra_pos[gp*JL_NLONG+:JL_NLONG])
+          .queried(ra_rel_queried_q[gp*JL_NLONG+:JL_NLONG]),
+          .by_rank(ra_rel_spos_q[gp*JL_NLONG+:JL_NLONG]),
+          .pos    (ra_pos[gp*JL_NLONG+:JL_NLONG])
       );
     end
   endgenerate
