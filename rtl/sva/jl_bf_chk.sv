@@ -47,6 +47,8 @@ module jl_bf_chk #(
     input wire                      bf_pk_valid,
     input wire [         RA_AW-1:0] bf_pk_entry,
     input wire [               2:0] bf_pk_span,
+    input wire [               5:0] bf_pk_total,
+    input wire                      bf_pk_follow,
     input wire [          32*5-1:0] bf_lane_count,
     input wire [              63:0] bf_stg_valid,
     input wire [(64*(RA_AW+4))-1:0] bf_stg_tag,
@@ -54,16 +56,24 @@ module jl_bf_chk #(
     input wire [              31:0] bf_freed,
     input wire [     32*QDEPTH-1:0] bf_occupied,
     input wire [              31:0] bf_ans_valid,
+    input wire [              31:0] bf_ans_pos,
+    input wire [              31:0] bf_ans_take,
+    input wire [              31:0] bf_ans_counted,
     input wire [(32*(RA_AW+4))-1:0] bf_ans_tag,
     input wire [           RA_AW:0] bf_ra_occupancy,
-    input wire [ (1<<RA_AW)*16-1:0] bf_ra_pending,
+    input wire [  (1<<RA_AW)*5-1:0] bf_ra_open,
+    input wire [    (1<<RA_AW)-1:0] bf_ra_zero,
     input wire                      bf_ra_release,
     input wire                      bf_ra_pair,
     input wire                      bf_ra_bypass,
     input wire [           RA_AW:0] bf_ra_head,
     input wire [           RA_AW:0] bf_ra_tail,
     input wire [    (1<<RA_AW)-1:0] bf_ra_head_oh,
-    input wire [    (1<<RA_AW)-1:0] bf_ra_valid,
+    input wire [           RA_AW:0] bf_ra_lookups,
+    input wire [              47:0] bf_ra_head_rank_pos,
+    input wire [              47:0] bf_ra_next_rank_pos,
+    input wire                      bf_ra_head_follow,
+    input wire                      bf_ra_next_follow,
     input wire [               1:0] bf_ra_span,
     input wire [               1:0] bf_ra_next_span,
     input wire [               9:0] bf_pcredit_carry,
@@ -197,13 +207,32 @@ module jl_bf_chk #(
   else $error("one-hot head out of step with the head pointer");
 
   a_head_valid :
-  assert property (bf_ra_valid[bf_ra_head[RA_AW-1:0]] == (bf_ra_head != bf_ra_tail))
-  else
-    $error(
-        "head entry valid bit %0d with %0d entries in use",
-        bf_ra_valid[bf_ra_head[RA_AW-1:0]],
-        bf_ra_occupancy
-    );
+  assert property ((bf_ra_lookups == '0) == (bf_ra_head == bf_ra_tail))
+  else $error("%0d lookups in the ring with %0d entries in use", bf_ra_lookups, bf_ra_occupancy);
+
+  a_lookups_bound :
+  assert property (int'(bf_ra_lookups) <= int'(bf_ra_occupancy))
+  else $error("%0d lookups in %0d entries", bf_ra_lookups, bf_ra_occupancy);
+
+  // Positive ports: one a group of eight banks a cycle, only for a positive
+  // answer, and a positive answer counts only in the cycle its bit is written.
+  logic take_ok;
+  always_comb begin
+    take_ok = 1'b1;
+    for (int g = 0; g < 4; g++) if ($countones(bf_ans_take[g*8+:8]) > 1) take_ok = 1'b0;
+  end
+
+  a_take_one :
+  assert property (take_ok)
+  else $error("two positive answers of one port taken in a cycle: %h", bf_ans_take);
+
+  a_take_positive :
+  assert property ((bf_ans_take & ~(bf_ans_valid & bf_ans_pos)) == '0)
+  else $error("positive port given to a bank without a positive answer");
+
+  a_counted :
+  assert property (bf_ans_counted == (bf_ans_valid & (~bf_ans_pos | bf_ans_take)))
+  else $error("answers counted that were not negative or taken");
 
   a_span :
   assert property (bf_ra_release |-> bf_ra_span >= 2'd1 && (!bf_ra_pair || bf_ra_next_span >= 2'd1))
@@ -217,6 +246,8 @@ module jl_bf_chk #(
   // lookup leaves reassembly only when none of its queries is outstanding
   // and its record was written.
   bit     outstanding   [RA_DEPTH*NSLOT];
+  bit     open_slot     [RA_DEPTH*NSLOT];
+  bit     positive      [RA_DEPTH*NSLOT];
   longint issued_at     [RA_DEPTH*NSLOT];
   bit     record_q      [      RA_DEPTH];
   longint cycle;
@@ -229,6 +260,8 @@ module jl_bf_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (outstanding[t]) outstanding[t] = 1'b0;
+      foreach (open_slot[t]) open_slot[t] = 1'b0;
+      foreach (positive[t]) positive[t] = 1'b0;
       foreach (record_q[e]) record_q[e] = 1'b0;
       cycle <= 0;
       dup_issue <= 1'b0;
@@ -246,10 +279,12 @@ module jl_bf_chk #(
       automatic bit slow = 1'b0;
       cycle <= cycle + 1;
       for (int a = 0; a < 32; a++) begin
-        if (bf_ans_valid[a]) begin
+        if (bf_ans_counted[a]) begin
           automatic int t = bf_ans_tag[a*TAG_W+:TAG_W];
           if (!outstanding[t]) stray = 1'b1;
           outstanding[t] = 1'b0;
+          open_slot[t]   = 1'b0;
+          if (bf_ans_pos[a]) positive[t] = 1'b1;
         end
       end
       if (bf_ra_release) begin
@@ -266,11 +301,20 @@ module jl_bf_chk #(
         end
       end
       if (bf_pk_valid && !bf_ra_bypass) record_q[bf_pk_entry] = 1'b1;
+      if (bf_pk_valid) begin
+        for (int k = 0; k < int'(bf_pk_span); k++) begin
+          automatic int e = (int'(bf_pk_entry) + k) % RA_DEPTH;
+          for (int s = 0; s < NSLOT; s++) begin
+            open_slot[e*NSLOT+s] = !bf_pk_follow && (k * NSLOT + s < int'(bf_pk_total));
+            positive[e*NSLOT+s]  = 1'b0;
+          end
+        end
+      end
       for (int p = 0; p < 64; p++) begin
         if (bf_stg_valid[p]) begin
           automatic int t = bf_stg_tag[p*TAG_W+:TAG_W];
           if (outstanding[t]) dup = 1'b1;
-          if (!bf_ra_pending[t]) idle = 1'b1;
+          if (!open_slot[t]) idle = 1'b1;
           outstanding[t] = 1'b1;
           issued_at[t]   = cycle;
         end
@@ -291,7 +335,21 @@ module jl_bf_chk #(
 
   a_issue_pending :
   assert property (!issue_idle)
-  else $error("query issued for a slot that is not pending");
+  else $error("query issued for a slot that is not open");
+
+  // each entry's count is the number of its open slots in the model
+  logic [RA_DEPTH-1:0] count_ok;
+  always_comb begin
+    for (int e = 0; e < RA_DEPTH; e++) begin
+      automatic int open = 0;
+      for (int s = 0; s < NSLOT; s++) open += int'(open_slot[e*NSLOT+s]);
+      count_ok[e] = (int'(bf_ra_open[e*5+:5]) == open);
+    end
+  end
+
+  a_open_count :
+  assert property (count_ok == '1)
+  else $error("entry counts differ from the open slots: %h", ~count_ok);
 
   a_answer_once :
   assert property (!stray_answer)
@@ -309,22 +367,31 @@ module jl_bf_chk #(
   assert property (!slow_answer)
   else $error("query not answered within %0d cycles", BOUND);
 
-  // nothing pending in the released lookups, counting this cycle's answers
+  // Released lookups have every entry count at zero after this cycle's
+  // answers, and their positive slots by rank are the ones the model saw
+  // answered positive (a follower's come from its leader).
   logic group_pending;
+  logic group_pos_bad;
   always_comb begin
-    automatic logic [RA_DEPTH*NSLOT-1:0] hits = '0;
     automatic int first = bf_ra_head[RA_AW-1:0];
+    automatic logic [RA_DEPTH*NSLOT-1:0] pos_now;
+    for (int t = 0; t < RA_DEPTH * NSLOT; t++) pos_now[t] = positive[t];
     for (int a = 0; a < 32; a++) begin
-      if (bf_ans_valid[a]) hits[bf_ans_tag[a*TAG_W+:TAG_W]] = 1'b1;
+      if (bf_ans_counted[a] && bf_ans_pos[a]) pos_now[bf_ans_tag[a*TAG_W+:TAG_W]] = 1'b1;
     end
     group_pending = 1'b0;
+    group_pos_bad = 1'b0;
     for (int n = 0; n < 2; n++) begin
       automatic int span = (n == 0) ? int'(bf_ra_span) : int'(bf_ra_next_span);
+      automatic logic [47:0] expect_pos = '0;
       if (n == 0 || bf_ra_pair) begin
         for (int k = 0; k < span; k++) begin
           automatic int e = (first + k) % RA_DEPTH;
-          if ((bf_ra_pending[e*NSLOT+:NSLOT] & ~hits[e*NSLOT+:NSLOT]) != '0) group_pending = 1'b1;
+          if (!bf_ra_zero[e]) group_pending = 1'b1;
+          expect_pos[k*NSLOT+:NSLOT] = pos_now[e*NSLOT+:NSLOT];
         end
+        if (n == 0 && !bf_ra_head_follow && bf_ra_head_rank_pos != expect_pos) group_pos_bad = 1'b1;
+        if (n == 1 && !bf_ra_next_follow && bf_ra_next_rank_pos != expect_pos) group_pos_bad = 1'b1;
       end
       first = (first + span) % RA_DEPTH;
     end
@@ -332,7 +399,11 @@ module jl_bf_chk #(
 
   a_release_pending :
   assert property (bf_ra_release |-> !group_pending)
-  else $error("lookup released with a slot pending");
+  else $error("lookup released with a slot open");
+
+  a_release_positive :
+  assert property (bf_ra_release |-> !group_pos_bad)
+  else $error("lookup released with positive slots other than its answers");
 
   // Results leave in arrival order, up to two a cycle. A lookup goes to
   // jl_rob from the release register and to jl_prb a cycle later, so the
@@ -342,6 +413,7 @@ module jl_bf_chk #(
   typedef struct {
     logic [6:0]  slot;
     logic [47:0] queried;
+    logic        follow;
     longint      arrived;
   } lookup_t;
   lookup_t        order_q     [$];
@@ -351,6 +423,7 @@ module jl_bf_chk #(
   logic           pos_bad;
   logic    [ 6:0] order_slot;
   logic    [ 1:0] released;
+  int             follow_due;
 
   always_comb begin
     automatic logic [6:0] slots[4];
@@ -362,7 +435,8 @@ module jl_bf_chk #(
     if (rob_d_valid[1]) slots[count++] = rob_d_slot[7+:7];
     if (bf_prb0_valid) slots[count++] = bf_prb0_slot;
     if (bf_prb1_valid) slots[count++] = bf_prb1_slot;
-    released = 2'(count);
+    released   = 2'(count);
+    follow_due = 0;
     if (count != 0) order_slot = slots[0];
     if (count > 2 || count > order_q.size()) begin
       order_bad = 1'b1;
@@ -376,6 +450,13 @@ module jl_bf_chk #(
         if (!found) order_bad = 1'b1;
       end
       for (int n = 0; n < count; n++) begin
+        if (order_q[n].follow) begin
+          follow_due += $countones(order_q[n].queried);
+          if (bf_prb0_valid && bf_prb0_slot == order_q[n].slot)
+            follow_due -= $countones(bf_prb0_pos);
+          if (bf_prb1_valid && bf_prb1_slot == order_q[n].slot)
+            follow_due -= $countones(bf_prb1_pos);
+        end
         if (bf_prb0_valid && bf_prb0_slot == order_q[n].slot &&
             (bf_prb0_pos & ~order_q[n].queried) != '0)
           pos_bad = 1'b1;
@@ -394,12 +475,14 @@ module jl_bf_chk #(
     end else begin
       rob_d_valid <= {bf_rob1_valid, bf_rob0_valid};
       rob_d_slot  <= {bf_rob1_slot, bf_rob0_slot};
+      if (bf_pk_valid && order_q.size() != 0) order_q[order_q.size()-1].follow = bf_pk_follow;
       for (int i = 0; i < int'(released); i++) if (order_q.size() != 0) void'(order_q.pop_front());
       if (req_bf_valid) begin
         automatic lookup_t n;
         n.slot = req_bf_slot;
         n.queried = idx_bf_uncorrectable ? 48'd0 :
             (idx_bf_mask & (req_bf_family ? {48{1'b1}} : {32'd0, 16'hFFFF}));
+        n.follow = 1'b0;
         n.arrived = cycle;
         order_q.push_back(n);
       end
@@ -422,6 +505,51 @@ module jl_bf_chk #(
   a_pos_queried :
   assert property (!pos_bad)
   else $error("probe result positive at a length not queried");
+
+  // Probe-work returns, cycle by cycle: the surplus of an arrival at t, the
+  // negative answers of cycle c and a follower's queried count less its
+  // positive lengths, released at r, are due at t+2, c+2 and r+2, and the
+  // port carries what is due and still owed up to 127.
+  int     surplus_d      [2];
+  int     negative_d     [2];
+  longint pcredit_owed;
+  longint pcredit_expect;
+
+  always_comb begin
+    pcredit_expect = pcredit_owed + surplus_d[1] + negative_d[1] + follow_due;
+    if (pcredit_expect > 127) pcredit_expect = 127;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      surplus_d    <= '{0, 0};
+      negative_d   <= '{0, 0};
+      pcredit_owed <= 0;
+    end else begin
+      surplus_d[0] <= req_bf_valid ? (req_bf_family ? 48 : 16) - $countones(
+          idx_bf_uncorrectable ? 48'd0 :
+          (idx_bf_mask & (req_bf_family ? {48{1'b1}} : {32'd0, 16'hFFFF}))
+      ) : 0;
+      surplus_d[1] <= surplus_d[0];
+      negative_d[0] <= $countones(bf_ans_valid & ~bf_ans_pos);
+      negative_d[1] <= negative_d[0];
+      pcredit_owed <= pcredit_owed + surplus_d[1] + negative_d[1] + follow_due -
+          longint'(bf_req_pcredit_ret);
+    end
+  end
+
+  a_pcredit_timing :
+  assert property (longint'(bf_req_pcredit_ret) == pcredit_expect)
+  else
+    $error(
+        "probe-work return %0d, expected %0d (%0d owed, %0d surplus, %0d negative, %0d follower)",
+        bf_req_pcredit_ret,
+        pcredit_expect,
+        pcredit_owed,
+        surplus_d[1],
+        negative_d[1],
+        follow_due
+    );
 
   a_stat_bypass :
   assert property (int'(bf_stat_bypass) == int'(bf_rob0_valid) + int'(bf_rob1_valid))
@@ -510,7 +638,9 @@ module jl_bf_bank_chk #(
     input wire                          ram_en,
     input wire                          ram_we,
     input wire                          ans_valid_q,
-    input wire                          ans_pos_q
+    input wire                          ans_pos_q,
+    input wire [             TAG_W-1:0] ans_tag_q,
+    input wire                          ans_take
 );
 
   default clocking cb @(posedge clk);
@@ -568,15 +698,32 @@ module jl_bf_bank_chk #(
   assert property ((bk_give0 & ~bk_read_q) == '0)
   else $error("answer for an entry that was not read");
 
-  // a read query is answered within DEPTH cycles, one a cycle
+  // a new word is read only when the group before it is answered by then
+  a_read_group :
+  assert property (bk_read |-> (bk_read_q & ~bk_give0) == '0)
+  else $error("word read with a query of the last group unanswered");
+
+  // a positive answer waits in the register until it is taken
+  a_answer_hold :
+  assert property (ans_valid_q && ans_pos_q && !ans_take |-> bk_give0 == '0 ##1 ans_valid_q &&
+                   ans_pos_q && $stable(
+      ans_tag_q
+  ))
+  else $error("positive answer left its register without a port");
+
+  // A read query is answered within DEPTH cycles, one a cycle, and each
+  // positive answer ahead of it may wait up to eight cycles for its port.
   genvar gi;
   generate
     for (gi = 0; gi < DEPTH; gi++) begin : g_entry
       a_answer_rate :
-      assert property (bk_read_q[gi] |-> ##[0:DEPTH-1] bk_give0[gi])
-      else $error("read query %0d not answered in %0d cycles", gi, DEPTH);
+      assert property (bk_read_q[gi] |-> ##[0:DEPTH*8-1] bk_give0[gi])
+      else $error("read query %0d not answered in %0d cycles", gi, DEPTH * 8);
     end
   endgenerate
+
+  c_positive_waits :
+  cover property (ans_valid_q && ans_pos_q && !ans_take);
 
   c_group_three :
   cover property ($countones(bk_read_q) >= 3);
@@ -630,6 +777,8 @@ bind jl_bf jl_bf_chk #(
     .bf_pk_valid         (bf_pk_valid),
     .bf_pk_entry         (bf_pk_entry),
     .bf_pk_span          (bf_pk_span),
+    .bf_pk_total         (bf_pk_total),
+    .bf_pk_follow        (bf_pk_follow),
     .bf_lane_count       (bf_lane_count),
     .bf_stg_valid        (bf_stg_valid),
     .bf_stg_tag          (bf_stg_tag),
@@ -637,16 +786,24 @@ bind jl_bf jl_bf_chk #(
     .bf_freed            (bf_freed),
     .bf_occupied         (bf_occupied),
     .bf_ans_valid        (bf_ans_valid),
+    .bf_ans_pos          (bf_ans_pos),
+    .bf_ans_take         (bf_ans_take),
+    .bf_ans_counted      (u_reasm.ra_counted),
     .bf_ans_tag          (bf_ans_tag),
     .bf_ra_occupancy     (bf_ra_occupancy),
-    .bf_ra_pending       (bf_ra_pending),
+    .bf_ra_open          (bf_ra_open),
+    .bf_ra_zero          (u_reasm.ra_zero),
     .bf_ra_release       (u_reasm.ra_release),
     .bf_ra_pair          (u_reasm.ra_pair),
     .bf_ra_bypass        (u_reasm.ra_bypass),
     .bf_ra_head          (u_reasm.ra_head_q),
     .bf_ra_tail          (u_reasm.ra_tail_q),
     .bf_ra_head_oh       (u_reasm.ra_head_oh_q),
-    .bf_ra_valid         (u_reasm.ra_valid_q),
+    .bf_ra_lookups       (u_reasm.ra_lookups_q),
+    .bf_ra_head_rank_pos (u_reasm.ra_head_rank_pos),
+    .bf_ra_next_rank_pos (u_reasm.ra_next_rank_pos),
+    .bf_ra_head_follow   (u_reasm.ra_head_follow),
+    .bf_ra_next_follow   (u_reasm.ra_next_follow),
     .bf_ra_span          (u_reasm.ra_head_span),
     .bf_ra_next_span     (u_reasm.ra_next_span),
     .bf_pcredit_carry    (bf_pcredit_carry_q),
@@ -674,5 +831,7 @@ bind jl_bf_bank jl_bf_bank_chk #(
     .ram_en     (ram_en),
     .ram_we     (ram_we),
     .ans_valid_q(ans_valid_q),
-    .ans_pos_q  (ans_pos_q)
+    .ans_pos_q  (ans_pos_q),
+    .ans_tag_q  (ans_tag_q),
+    .ans_take   (ans_take)
 );
