@@ -74,8 +74,8 @@ module jl_bf_reasm #(
   localparam TAG_W = RA_AW + SLOT_W;
   localparam NANS = 32;
   localparam NPOS = 4;
-  localparam GROUP = NANS / NPOS;
-  localparam GROUP_W = 3;
+  localparam RANK_W = 3;
+  localparam BANK_W = 5;
   localparam CNT_W = 5;
   localparam HIT_W = 6;
   localparam MAX_SPAN = JL_BF_MAX_SPAN;
@@ -95,9 +95,11 @@ module jl_bf_reasm #(
   localparam CX_SNH = 78;
   localparam CX_UNC = 98;
 
-  // record fields
+  // Record fields. The slot is not stored: lookups arrive with consecutive
+  // reorder slots, so the head's slot is kept in a register instead.
+  localparam SLOT_BITS = 7;
   localparam RC_CTX = 0;
-  localparam RC_QUERIED = CTX_W;
+  localparam RC_QUERIED = CTX_W - SLOT_BITS;
   localparam RC_FOLLOW = RC_QUERIED + JL_NLONG;
   localparam RC_SPAN = RC_FOLLOW + 1;
   localparam REC_W = RC_SPAN + SPAN_W;
@@ -160,45 +162,78 @@ module jl_bf_reasm #(
   assign occupancy  = ra_tail_q - ra_head_q;
   assign open_count = ra_count_q;
 
-  // Positive ports. Port g serves banks 8g to 8g + 7 round-robin, from the
-  // bank after the one it took last.
-  reg [NPOS*GROUP_W-1:0] ra_rr_q;
+  // Positive ports. Port n takes the positive answer of rank n among the 32
+  // banks, in bank order from a start bank that moves on every cycle, so a
+  // waiting answer is taken within 32 cycles. A rank is a count of the
+  // positive answers ahead, saturated at four, summed over a prefix tree.
+  reg [BANK_W-1:0] ra_turn_q;
   reg [NPOS-1:0] ra_pw_valid;
   reg [NPOS*TAG_W-1:0] ra_pw_tag;
-  reg [NPOS*GROUP_W-1:0] ra_pw_bank;
-  reg [GROUP-1:0] ra_pw_req;
-  reg [GROUP-1:0] ra_pw_above;
-  reg [GROUP_W-1:0] ra_pw_last;
-  reg ra_pw_found;
+  reg [NANS-1:0] ra_pw_req;
+  reg [NANS-1:0] ra_pw_hi;
+  reg [NANS-1:0] ra_pw_lo;
+  reg [NANS*RANK_W-1:0] ra_pw_hi_sum;
+  reg [NANS*RANK_W-1:0] ra_pw_lo_sum;
+  reg [NANS*RANK_W-1:0] ra_pw_rank;
+  reg [RANK_W-1:0] ra_pw_below;
+
+  function [RANK_W-1:0] sat_add;
+    input [RANK_W-1:0] x;
+    input [RANK_W-1:0] y;
+    reg [RANK_W:0] sum;
+    begin
+      sum = {1'b0, x} + {1'b0, y};
+      sat_add = (sum > NPOS) ? NPOS[RANK_W-1:0] : sum[RANK_W-1:0];
+    end
+  endfunction
+
+  // inclusive counts of a vector's set bits from bit 0, saturated
+  function [NANS*RANK_W-1:0] prefix_count;
+    input [NANS-1:0] bits;
+    integer n;
+    integer l;
+    reg [NANS*RANK_W-1:0] step;
+    reg [NANS*RANK_W-1:0] sum;
+    begin
+      for (n = 0; n < NANS; n = n + 1) begin
+        sum[n*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, bits[n]};
+      end
+      for (l = 1; l < NANS; l = l * 2) begin
+        step = sum;
+        for (n = l; n < NANS; n = n + 1) begin
+          sum[n*RANK_W+:RANK_W] = sat_add(step[n*RANK_W+:RANK_W], step[(n-l)*RANK_W+:RANK_W]);
+        end
+      end
+      prefix_count = sum;
+    end
+  endfunction
 
   always @* begin
-    ans_take   = {NANS{1'b0}};
-    ra_pw_tag  = {(NPOS * TAG_W) {1'b0}};
-    ra_pw_bank = {(NPOS * GROUP_W) {1'b0}};
+    ra_pw_below = {RANK_W{1'b0}};
+    ans_take = {NANS{1'b0}};
+    ra_pw_valid = {NPOS{1'b0}};
+    ra_pw_tag = {(NPOS * TAG_W) {1'b0}};
+    ra_pw_req = ans_valid & ans_pos;
+    for (a = 0; a < NANS; a = a + 1) begin
+      ra_pw_hi[a] = ra_pw_req[a] && (a >= ra_turn_q);
+    end
+    ra_pw_lo = ra_pw_req & ~ra_pw_hi;
+    ra_pw_hi_sum = prefix_count(ra_pw_hi);
+    ra_pw_lo_sum = prefix_count(ra_pw_lo);
+    for (a = 0; a < NANS; a = a + 1) begin
+      if (ra_pw_hi[a]) begin
+        ra_pw_rank[a*RANK_W+:RANK_W] = (a == 0) ? {RANK_W{1'b0}} : ra_pw_hi_sum[(a-1)*RANK_W+:RANK_W];
+      end else begin
+        ra_pw_below = (a == 0) ? {RANK_W{1'b0}} : ra_pw_lo_sum[(a-1)*RANK_W+:RANK_W];
+        ra_pw_rank[a*RANK_W+:RANK_W] = sat_add(ra_pw_hi_sum[(NANS-1)*RANK_W+:RANK_W], ra_pw_below);
+      end
+    end
     for (g = 0; g < NPOS; g = g + 1) begin
-      ra_pw_req  = ans_valid[g*GROUP+:GROUP] & ans_pos[g*GROUP+:GROUP];
-      ra_pw_last = ra_rr_q[g*GROUP_W+:GROUP_W];
-      for (i = 0; i < GROUP; i = i + 1) begin
-        ra_pw_above[i] = ra_pw_req[i] && (i > ra_pw_last);
-      end
-      ra_pw_found = 1'b0;
-      for (i = 0; i < GROUP; i = i + 1) begin
-        if (ra_pw_above[i] && !ra_pw_found) begin
-          ra_pw_found = 1'b1;
-          ra_pw_bank[g*GROUP_W+:GROUP_W] = i[GROUP_W-1:0];
-        end
-      end
-      for (i = 0; i < GROUP; i = i + 1) begin
-        if (ra_pw_req[i] && !ra_pw_found) begin
-          ra_pw_found = 1'b1;
-          ra_pw_bank[g*GROUP_W+:GROUP_W] = i[GROUP_W-1:0];
-        end
-      end
-      ra_pw_valid[g] = ra_pw_found;
-      for (i = 0; i < GROUP; i = i + 1) begin
-        if (ra_pw_found && ra_pw_bank[g*GROUP_W+:GROUP_W] == i[GROUP_W-1:0]) begin
-          ans_take[g*GROUP+i] = 1'b1;
-          ra_pw_tag[g*TAG_W+:TAG_W] = ans_tag[(g*GROUP+i)*TAG_W+:TAG_W];
+      for (a = 0; a < NANS; a = a + 1) begin
+        if (ra_pw_req[a] && ra_pw_rank[a*RANK_W+:RANK_W] == g[RANK_W-1:0]) begin
+          ans_take[a] = 1'b1;
+          ra_pw_valid[g] = 1'b1;
+          ra_pw_tag[g*TAG_W+:TAG_W] = ra_pw_tag[g*TAG_W+:TAG_W] | ans_tag[a*TAG_W+:TAG_W];
         end
       end
     end
@@ -308,11 +343,14 @@ module jl_bf_reasm #(
   // the head lookup and the one after it
   wire [REC_W-1:0] ra_head_rec = ra_head_store_q ? ra_out1 : ra_out0;
   wire [REC_W-1:0] ra_next_rec = ra_head_store_q ? ra_out0 : ra_out1;
-  wire [CTX_W-1:0] ra_head_ctx = ra_head_rec[RC_CTX+:CTX_W];
+  reg [SLOT_BITS-1:0] ra_head_slot_q;
+  wire [SLOT_BITS-1:0] ra_head_slot = ra_empty ? alloc_ctx[CX_SLOT+:SLOT_BITS] : ra_head_slot_q;
+  wire [SLOT_BITS-1:0] ra_next_slot = ra_head_slot + {{(SLOT_BITS - 1) {1'b0}}, 1'b1};
+  wire [CTX_W-1:0] ra_head_ctx = {ra_head_rec[RC_CTX+:CTX_W-SLOT_BITS], ra_head_slot};
   wire [JL_NLONG-1:0] ra_head_queried = ra_head_rec[RC_QUERIED+:JL_NLONG];
   wire ra_head_follow = ra_head_rec[RC_FOLLOW];
   wire [SPAN_W-1:0] ra_head_span = ra_head_rec[RC_SPAN+:SPAN_W];
-  wire [CTX_W-1:0] ra_next_ctx = ra_next_rec[RC_CTX+:CTX_W];
+  wire [CTX_W-1:0] ra_next_ctx = {ra_next_rec[RC_CTX+:CTX_W-SLOT_BITS], ra_next_slot};
   wire [JL_NLONG-1:0] ra_next_queried = ra_next_rec[RC_QUERIED+:JL_NLONG];
   wire ra_next_follow = ra_next_rec[RC_FOLLOW];
   wire [SPAN_W-1:0] ra_next_span = ra_next_rec[RC_SPAN+:SPAN_W];
@@ -412,7 +450,7 @@ module jl_bf_reasm #(
   assign ra_next_spos = ra_next_follow ? ra_head_spos : ra_next_rank_pos;
   assign ra_head_to_prb = (ra_head_spos != {JL_NLONG{1'b0}});
   assign ra_next_to_prb = (ra_next_spos != {JL_NLONG{1'b0}});
-  assign ra_head_odd = ra_empty ? alloc_ctx[CX_SLOT] : ra_head_ctx[CX_SLOT];
+  assign ra_head_odd = ra_head_slot[0];
   assign pair = ra_pair;
 
   // next head pointers, for one release and for a pair
@@ -470,7 +508,8 @@ module jl_bf_reasm #(
       ra_wr0_oh_q     <= {{(STORE_N - 1) {1'b0}}, 1'b1};
       ra_wr1_oh_q     <= {{(STORE_N - 1) {1'b0}}, 1'b1};
       ra_last_spos_q  <= {JL_NLONG{1'b0}};
-      ra_rr_q         <= {(NPOS * GROUP_W) {1'b1}};
+      ra_head_slot_q  <= {SLOT_BITS{1'b0}};
+      ra_turn_q       <= {BANK_W{1'b0}};
     end else begin
       for (e = 0; e < DEPTH; e = e + 1) begin
         if (ra_alloc_take[e]) begin
@@ -481,11 +520,7 @@ module jl_bf_reasm #(
           ra_spos_q[e*NSLOT+:NSLOT]  <= ra_spos_now[e*NSLOT+:NSLOT];
         end
       end
-      for (g = 0; g < NPOS; g = g + 1) begin
-        if (ra_pw_valid[g]) begin
-          ra_rr_q[g*GROUP_W+:GROUP_W] <= ra_pw_bank[g*GROUP_W+:GROUP_W];
-        end
-      end
+      ra_turn_q <= ra_turn_q + {{(BANK_W - 1) {1'b0}}, 1'b1};
       if (alloc_valid) begin
         ra_tail_q <= ra_tail_q + ra_alloc_span_w[RA_AW:0];
       end
@@ -506,6 +541,13 @@ module jl_bf_reasm #(
         ra_rd1_oh_q <= {ra_rd1_oh_q[STORE_N-2:0], ra_rd1_oh_q[STORE_N-1]};
       end
       if (ra_bypass) begin
+        ra_head_slot_q <= ra_next_slot;
+      end else if (ra_release) begin
+        ra_head_slot_q <= ra_pair ? ra_next_slot + {{(SLOT_BITS - 1) {1'b0}}, 1'b1} : ra_next_slot;
+      end else if (ra_empty) begin
+        ra_head_slot_q <= alloc_ctx[CX_SLOT+:SLOT_BITS];
+      end
+      if (ra_bypass) begin
         ra_head_q      <= ra_head_one;
         ra_head_oh_q   <= ra_head_oh_one;
         ra_last_spos_q <= {JL_NLONG{1'b0}};
@@ -518,7 +560,9 @@ module jl_bf_reasm #(
     end
   end
 
-  wire [REC_W-1:0] ra_alloc_rec = {alloc_span[SPAN_W-1:0], alloc_follow, alloc_queried, alloc_ctx};
+  wire [REC_W-1:0] ra_alloc_rec = {
+    alloc_span[SPAN_W-1:0], alloc_follow, alloc_queried, alloc_ctx[CTX_W-1:SLOT_BITS]
+  };
 
   always @(posedge clk) begin
     for (i = 0; i < STORE_N; i = i + 1) begin

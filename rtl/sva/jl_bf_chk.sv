@@ -214,17 +214,18 @@ module jl_bf_chk #(
   assert property (int'(bf_ra_lookups) <= int'(bf_ra_occupancy))
   else $error("%0d lookups in %0d entries", bf_ra_lookups, bf_ra_occupancy);
 
-  // Positive ports: one a group of eight banks a cycle, only for a positive
-  // answer, and a positive answer counts only in the cycle its bit is written.
+  // Positive ports: four a cycle, as many as there are positive answers,
+  // only for a positive answer, and a positive answer counts only in the
+  // cycle its bit is written.
   logic take_ok;
   always_comb begin
-    take_ok = 1'b1;
-    for (int g = 0; g < 4; g++) if ($countones(bf_ans_take[g*8+:8]) > 1) take_ok = 1'b0;
+    automatic int want = $countones(bf_ans_valid & bf_ans_pos);
+    take_ok = ($countones(bf_ans_take) == ((want < 4) ? want : 4));
   end
 
-  a_take_one :
+  a_take_count :
   assert property (take_ok)
-  else $error("two positive answers of one port taken in a cycle: %h", bf_ans_take);
+  else $error("positive ports took %0d of the positive answers", $countones(bf_ans_take));
 
   a_take_positive :
   assert property ((bf_ans_take & ~(bf_ans_valid & bf_ans_pos)) == '0)
@@ -712,13 +713,13 @@ module jl_bf_bank_chk #(
   else $error("positive answer left its register without a port");
 
   // A read query is answered within DEPTH cycles, one a cycle, and each
-  // positive answer ahead of it may wait up to eight cycles for its port.
+  // positive answer ahead of it may wait up to 32 cycles for its port.
   genvar gi;
   generate
     for (gi = 0; gi < DEPTH; gi++) begin : g_entry
       a_answer_rate :
-      assert property (bk_read_q[gi] |-> ##[0:DEPTH*8-1] bk_give0[gi])
-      else $error("read query %0d not answered in %0d cycles", gi, DEPTH * 8);
+      assert property (bk_read_q[gi] |-> ##[0:DEPTH*32-1] bk_give0[gi])
+      else $error("read query %0d not answered in %0d cycles", gi, DEPTH * 32);
     end
   endgenerate
 
