@@ -1221,25 +1221,43 @@ of each answer port's tag and a count over the 32 ports for each entry. A
 negative answer counts in the cycle it is in its bank's answer register.
 Positive answers are rare (about one per probed lookup, plus false
 positives at about 0.003 per query), so they are written through four
-positive ports, each serving eight banks (port ``g`` takes banks ``8g`` to
-``8g + 7``). Each port takes one positive answer a cycle, round-robin from
-the bank after the one it took last, sets the positive bit of the answer's
-tag and lets the answer count. A positive answer that gets no port stays in
-its bank (see "Bank") and counts only in the cycle its bit is written, so a
-lookup is never complete with a positive bit still to come. A waiting
-answer gets its port within eight cycles. A lookup whose positive answers
-leave banks of one port in the same cycle is released one cycle later for
-each answer that waits. A word with bad parity makes every query of its
-group positive, and a lookup positive at every length (the worst case of
-the 1,024-cycle bound) sends 48 positive answers. Such lookups pass at four
+positive ports, which any bank can use. The banks are taken in bank order
+from a start bank that moves on by one every cycle, and port ``n`` takes
+the positive answer with ``n`` positive answers ahead of it in that order.
+Each rank is a count over the 32 answer registers, saturated at four and
+summed in a tree of five levels. A port sets the positive bit of its
+answer's tag and lets the answer count. A positive answer that gets no port
+stays in its bank (see "Bank") and counts only in the cycle its bit is
+written, so a lookup is never complete with a positive bit still to come.
+The start bank comes round to every bank within 32 cycles, so a waiting
+answer gets a port within 32 cycles. Up to four positive answers of a
+cycle never wait, whatever their banks, so an unloaded lookup with up to
+four positive lengths keeps the latency of "Latency". A fifth positive
+answer in a cycle waits, and its lookup is released one cycle later for
+each cycle it waits. A word with bad parity makes every query of its group
+positive, and a lookup positive at every length (the worst case of the
+1,024-cycle bound) sends 48 positive answers. Such lookups pass at four
 positive answers a cycle, well above the one probe a cycle of each probe
 lane that takes them.
 
-Records. A lookup's record holds its context (slot, family, prefix, short
-match and uncorrectable flag, 99 bits), its queried mask (48), its
-follower bit and its span, 150 bits in all. ``k``, the group counts of the
+Ports tied to a fixed group of banks were tried first. With two positive
+answers of an unloaded lookup in one group, the lookup left a cycle late,
+which ``t_latency`` 20 shows for four ports of eight banks. On the small
+public-shaped table of ``t_perf_lookup`` 111 (``BF_WORD_AW`` 6) about 2.3
+queries of each lookup test positive, and the waits lowered the rate to
+0.978 lookups a cycle at ``LKP_LIMIT`` 24 (target 0.99) with four ports of
+eight banks and to 0.9975 with eight ports of four banks. A port for every
+bank gave 0.9983.
+
+Records. A lookup's record holds its context (family, prefix, short match
+and uncorrectable flag, 92 bits), its queried mask (48), its follower bit
+and its span, 143 bits in all. ``k``, the group counts of the
 positive-length stage and the lookup's queried count are all functions of
 the mask and the follower bit, and are computed again at release. The
+reorder slot is not stored either. Lookups arrive with consecutive slots,
+so a register holds the head's slot, loaded from the arriving lookup when
+the ring is empty and advanced by the number of lookups released, and the
+lookup after the head has the next slot. The
 records are kept in two stores of 32, the even and the odd lookups in the
 order they were stored, each with a write pointer and a one-hot read
 pointer. The head lookup and the one after it are always in different
@@ -1496,7 +1514,7 @@ Full queues
    * - answers (1 a bank)
      - the bank does not read until at most one answer remains and its
        answer register is free
-   * - positive ports (4, one for eight banks)
+   * - positive ports (4, open to every bank)
      - the positive answer stays in its bank's answer register, and the
        bank answers nothing else until a port takes it
    * - record stores (2 x 32)
@@ -1544,14 +1562,13 @@ the records and the head judged at every entry came to twice the share,
 and in the lanes, at 3.9 cells a stored bit. The reassembly row below
 gives that measurement until the reworked reassembly is synthesized.
 
-The reworked reassembly is estimated at about 50,000 cells: the entry
+The reworked reassembly was estimated at about 50,000 cells: the entry
 counts with the 6-bit decode of each answer port and the per-entry count
-over 32 ports (about 12,000), the 1,024 positive bits and their four ports
-(about 6,000), 64 records of 150 bits in two stores of 32 with one read
-select each (about 27,000), and the release register with two
-positive-length stages (about 6,000). The counts per entry replace a decode
-of 32 tags onto 1,024 slots, and the two stores replace two 64-way selects
-of 190-bit records.
+over 32 ports (about 12,000), the 1,024 positive bits and their ports
+(about 6,000), 64 records in two stores of 32 with one read select each
+(about 27,000), and the release register with two positive-length stages
+(about 6,000). The counts per entry replace a decode of 32 tags onto 1,024
+slots, and the two stores replace two 64-way selects of 190-bit records.
 
 .. list-table::
    :header-rows: 1
