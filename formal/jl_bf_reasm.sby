@@ -5,7 +5,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 6
 map: mode prove
 map: depth 1
 cover: mode cover

@@ -27,7 +27,6 @@ module jl_bf_reasm_formal #(
   logic [   47:0] queried;
   logic [    5:0] total;
   logic [    2:0] span;
-  logic [   35:0] above;
   logic [   98:0] ctx;
   logic [    6:0] next_in_q;
   logic [RA_AW:0] tail_q;
@@ -37,16 +36,11 @@ module jl_bf_reasm_formal #(
   assign span = (alloc_follow || total == 6'd0) ? 3'd1 : 3'(total[5:4]) + 3'(total[3:0] != 4'd0);
   assign ctx = {alloc_uncorrectable, 20'd0, 5'd0, alloc_short_valid, 64'd0, 1'b0, next_in_q};
 
-  always @(*) begin
-    for (int g = 0; g < 6; g++) begin
-      above[g*6+:6] = '0;
-      for (int h = g + 1; h < 6; h++) above[g*6+:6] = above[g*6+:6] + 6'($countones(queried[h*8+:8]));
-    end
-  end
-
   logic [        31:0] ans_valid;
   logic [        31:0] ans_pos;
   logic [32*TAG_W-1:0] ans_tag;
+  logic [        31:0] ans_take;
+  logic [  NPORTS-1:0] counted;
 
   assign ans_valid = {{(32 - NPORTS) {1'b0}}, ans_valid_in};
   assign ans_pos = {{(32 - NPORTS) {1'b0}}, ans_pos_in};
@@ -59,11 +53,12 @@ module jl_bf_reasm_formal #(
   logic [     13:0] rob_slot_q;
   logic [      3:0] rob_kind_q;
   logic [      6:0] credit_ret;
+  logic [      5:0] neg_credit_q;
   logic [      3:0] ecredit_ret;
   logic [      6:0] stat_positives_q;
   logic [  RA_AW:0] occupancy;
   logic             pair;
-  logic [SLOTS-1:0] pending;
+  logic [DEPTH*5-1:0] open_count;
 
   jl_bf_reasm #(
       .RA_AW(RA_AW)
@@ -76,11 +71,11 @@ module jl_bf_reasm_formal #(
       .alloc_total       (total),
       .alloc_follow      (alloc_follow),
       .alloc_queried     (queried),
-      .alloc_group_above (above),
       .alloc_ctx         (ctx),
       .ans_valid         (ans_valid),
       .ans_pos           (ans_pos),
       .ans_tag           (ans_tag),
+      .ans_take          (ans_take),
       .prb0_valid_q      (prb_valid_q[0]),
       .prb0_slot_q       (prb_slot_q[0+:7]),
       .prb0_family_q     (),
@@ -108,12 +103,15 @@ module jl_bf_reasm_formal #(
       .rob1_nh_q         (),
       .rob1_len_q        (),
       .credit_ret        (credit_ret),
+      .neg_credit_q      (neg_credit_q),
       .ecredit_ret       (ecredit_ret),
       .stat_positives_q  (stat_positives_q),
       .occupancy         (occupancy),
       .pair              (pair),
-      .pending           (pending)
+      .open_count        (open_count)
   );
+
+  assign counted = ans_valid_in & (~ans_pos_in | ans_take[NPORTS-1:0]);
 
   // reset in the first cycle
   logic started_q = 1'b0;
@@ -152,30 +150,84 @@ module jl_bf_reasm_formal #(
     end
   end
 
-  // Answers only for pending slots, each once, and no sooner than three
+  // Answers only for open slots, each once, and no sooner than three
   // cycles after the allocation of the slot's entry (issue, bank read and
   // test each take a cycle). Port p answers slot p or p + 8 of any entry,
   // so a lookup of three entries can finish within the depth of the check.
+  // A positive answer that is not taken stays on its port, as the bank
+  // holds it.
   logic [1:0] age_q[DEPTH];
+  logic [SLOTS-1:0] open_q;
+  logic [SLOTS-1:0] valid_now;
   logic [SLOTS-1:0] hit_now;
   logic [SLOTS-1:0] set_now;
   logic             double_answer;
+  logic [NPORTS-1:0] wait_q;
+  logic [NPORTS*TAG_W-1:0] held_tag_q;
   always @(*) begin
+    valid_now = '0;
     hit_now = '0;
     set_now = '0;
     double_answer = 1'b0;
     for (int p = 0; p < NPORTS; p++) begin
       if (ans_valid_in[p]) begin
-        if (hit_now[ans_tag_in[p*TAG_W+:TAG_W]]) double_answer = 1'b1;
+        if (valid_now[ans_tag_in[p*TAG_W+:TAG_W]]) double_answer = 1'b1;
+        valid_now[ans_tag_in[p*TAG_W+:TAG_W]] = 1'b1;
+      end
+      if (counted[p]) begin
         hit_now[ans_tag_in[p*TAG_W+:TAG_W]] = 1'b1;
         if (ans_pos_in[p]) set_now[ans_tag_in[p*TAG_W+:TAG_W]] = 1'b1;
+      end
+      if (wait_q[p]) begin
+        assume (ans_valid_in[p] && ans_pos_in[p] && ans_tag_in[p*TAG_W+:TAG_W] == held_tag_q[p*TAG_W+:TAG_W]);
       end
     end
     assume (!double_answer);
     for (int p = 0; p < NPORTS; p++) assume (ans_tag_in[p*TAG_W+:3] == 3'(p));
-    assume ((hit_now & ~pending) == '0);
+    assume ((valid_now & ~open_q) == '0);
     for (int e = 0; e < DEPTH; e++) begin
-      if (age_q[e] < 2'd2) assume (hit_now[e*16+:16] == 16'd0);
+      if (age_q[e] < 2'd2) assume (valid_now[e*16+:16] == 16'd0);
+    end
+  end
+
+  // the slots a new lookup opens, k of them from its first entry on
+  logic [DEPTH-1:0] alloc_take;
+  logic [SLOTS-1:0] alloc_open;
+  always @(*) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      automatic int off = (e + DEPTH - int'(tail_q[RA_AW-1:0])) % DEPTH;
+      alloc_take[e] = alloc_valid && off < int'(span);
+      for (int s = 0; s < 16; s++) alloc_open[e*16+s] = !alloc_follow && (off * 16 + s < int'(total));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+      open_q <= '0;
+    end else begin
+      wait_q <= ans_valid_in & ans_pos_in & ~ans_take[NPORTS-1:0];
+      held_tag_q <= ans_tag_in;
+      for (int e = 0; e < DEPTH; e++) begin
+        if (alloc_take[e]) open_q[e*16+:16] <= alloc_open[e*16+:16];
+        else open_q[e*16+:16] <= open_q[e*16+:16] & ~hit_now[e*16+:16];
+      end
+    end
+  end
+
+  // the ports outside the harness never answer
+  always @(*) begin
+    if (rst_n && started_q) begin
+      a_take_driven : assert (ans_take[31:NPORTS] == '0);
+      a_take_pos : assert ((ans_take[NPORTS-1:0] & ~(ans_valid_in & ans_pos_in)) == '0);
+    end
+  end
+
+  // the positive ports take as many positive answers as there are, up to four
+  always @(*) begin
+    if (rst_n && started_q) begin
+      a_take_count : assert ($countones(ans_take[NPORTS-1:0]) ==
+          (($countones(ans_valid_in & ans_pos_in) < 4) ? $countones(ans_valid_in & ans_pos_in) : 4));
     end
   end
 
@@ -295,6 +347,7 @@ module jl_bf_reasm_formal #(
   logic [CW-1:0] span_sum_q;
   logic [CW-1:0] pos_sum_q;
   logic [CW-1:0] credit_sum_q;
+  logic [CW-1:0] neg_sum_q;
   logic [CW-1:0] ecredit_sum_q;
   logic [CW-1:0] positives_sum_q;
   logic [   2:0] quiet_q;
@@ -322,6 +375,7 @@ module jl_bf_reasm_formal #(
       span_sum_q      <= '0;
       pos_sum_q       <= '0;
       credit_sum_q    <= '0;
+      neg_sum_q       <= '0;
       ecredit_sum_q   <= '0;
       positives_sum_q <= '0;
       quiet_q         <= '0;
@@ -348,6 +402,7 @@ module jl_bf_reasm_formal #(
       pos_sum_q <= pos_sum_q + (prb_valid_q[0] ? CW'($countones(prb_pos_q[0+:48])) : '0) +
           (prb_valid_q[1] ? CW'($countones(prb_pos_q[48+:48])) : '0);
       credit_sum_q <= credit_sum_q + CW'(credit_ret);
+      neg_sum_q <= neg_sum_q + CW'(neg_credit_q);
       ecredit_sum_q <= ecredit_sum_q + CW'(ecredit_ret);
       positives_sum_q <= positives_sum_q + CW'(stat_positives_q);
       if (live_q != 8'd0 || alloc_valid || prb_valid_q != 2'b00 || rob_valid_q != 2'b00) quiet_q <= '0;
@@ -395,22 +450,29 @@ module jl_bf_reasm_formal #(
       a_prb_nonzero : assert ((!prb_valid_q[0] || prb_pos_q[0+:48] != 48'd0) &&
           (!prb_valid_q[1] || prb_pos_q[48+:48] != 48'd0));
       // credits balance once the stage is idle
-      a_credit : assert (quiet_q < 3'd4 || credit_sum_q == total_sum_q - pos_sum_q);
+      a_credit : assert (quiet_q < 3'd4 || credit_sum_q + neg_sum_q == total_sum_q - pos_sum_q);
       a_positives : assert (quiet_q < 3'd4 || positives_sum_q == pos_sum_q);
       a_ecredit : assert (quiet_q < 3'd4 || ecredit_sum_q == span_sum_q);
     end
   end
 
-  // C's pending slots are the ones it has open
+  // C's open counts are the number of slots it has open, and every entry's
+  // count is the number of open slots the harness gave it
   logic c_open_ok;
+  logic open_ok;
   always @(*) begin
     c_open_ok = 1'b1;
+    open_ok = 1'b1;
     for (int k = 0; k < 3; k++) begin
       automatic logic [RA_AW-1:0] at = c_entry_q + RA_AW'(k);
-      if (k < c_span_q && pending[at*16+:16] != c_open_q[k*16+:16]) c_open_ok = 1'b0;
+      if (k < c_span_q && open_count[at*5+:5] != 5'($countones(c_open_q[k*16+:16]))) c_open_ok = 1'b0;
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      if (open_count[e*5+:5] != 5'($countones(open_q[e*16+:16]))) open_ok = 1'b0;
     end
     if (rst_n && started_q) begin
       a_c_open : assert (c_state_q != C_WAIT || c_open_ok);
+      a_open : assert (open_ok);
     end
   end
 
@@ -423,6 +485,7 @@ module jl_bf_reasm_formal #(
       c_follow_prb : cover (c_out_prb && c_follow_q);
       c_follow_pair : cover (c_out_prb && c_follow_q && out_count == 2'd2);
       c_span3 : cover (c_out_prb && c_span_q == 3'd3);
+      c_pos_waits : cover (wait_q != '0 && c_state_q == C_WAIT);
       c_full : cover (occupancy == (RA_AW + 1)'(DEPTH));
       c_bypass_chosen : cover (c_bypass);
       c_wrap : cover (dut.ra_head_q[RA_AW] && c_out_prb);

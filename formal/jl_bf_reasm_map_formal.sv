@@ -1,12 +1,11 @@
-// Formal harness for jl_bf_poslen: with rank bases that fit the queried
-// lengths, length i is positive exactly when it is queried and the slot of
+// Formal harness for jl_bf_poslen: for any queried mask,
+// length i is positive exactly when it is queried and the slot of
 // its rank is positive.
 module jl_bf_reasm_map_formal (
     input logic [47:0] queried,
     input logic [47:0] by_rank
 );
 
-  logic [35:0] above;
   logic [47:0] pos;
 
   // the rank of a length counts the queried lengths above it
@@ -22,19 +21,10 @@ module jl_bf_reasm_map_formal (
     return result;
   endfunction
 
-  always @(*) begin
-    automatic logic [5:0] sum = '0;
-    for (int g = 5; g >= 0; g--) begin
-      above[g*6+:6] = sum;
-      sum = sum + 6'($countones(queried[g*8+:8]));
-    end
-  end
-
   jl_bf_poslen dut (
-      .queried    (queried),
-      .by_rank    (by_rank),
-      .group_above(above),
-      .pos        (pos)
+      .queried(queried),
+      .by_rank(by_rank),
+      .pos    (pos)
   );
 
   always @(*) begin
