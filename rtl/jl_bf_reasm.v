@@ -74,7 +74,6 @@ module jl_bf_reasm #(
   localparam TAG_W = RA_AW + SLOT_W;
   localparam NANS = 32;
   localparam NPOS = 4;
-  localparam RANK_W = 3;
   localparam BANK_W = 5;
   localparam CNT_W = 5;
   localparam HIT_W = 6;
@@ -162,79 +161,83 @@ module jl_bf_reasm #(
   assign occupancy  = ra_tail_q - ra_head_q;
   assign open_count = ra_count_q;
 
-  // Positive ports. Port n takes the positive answer of rank n among the 32
-  // banks, in bank order from a start bank that moves on every cycle, so a
-  // waiting answer is taken within 32 cycles. A rank is a count of the
-  // positive answers ahead, saturated at four, summed over a prefix tree.
+  // Positive ports. The banks are ordered from a start bank that moves on
+  // every cycle, so a waiting answer is taken within 32 cycles. Ports 0 and
+  // 1 take the first and the last positive answer in that order, and ports 2
+  // and 3 the first and the last of the others, so up to four never wait.
   reg [BANK_W-1:0] ra_turn_q;
   reg [NPOS-1:0] ra_pw_valid;
   reg [NPOS*TAG_W-1:0] ra_pw_tag;
+  reg [NPOS*NANS-1:0] ra_pw_pick;
   reg [NANS-1:0] ra_pw_req;
   reg [NANS-1:0] ra_pw_hi;
-  reg [NANS-1:0] ra_pw_lo;
-  reg [NANS*RANK_W-1:0] ra_pw_hi_sum;
-  reg [NANS*RANK_W-1:0] ra_pw_lo_sum;
-  reg [NANS*RANK_W-1:0] ra_pw_rank;
-  reg [RANK_W-1:0] ra_pw_below;
+  reg [NANS-1:0] ra_pw_rest;
 
-  function [RANK_W-1:0] sat_add;
-    input [RANK_W-1:0] x;
-    input [RANK_W-1:0] y;
-    reg [RANK_W:0] sum;
+  // one-hot first set bit of a vector, and its last
+  function [NANS-1:0] first_of;
+    input [NANS-1:0] bits;
+    reg [NANS-1:0] seen;
+    integer l;
     begin
-      sum = {1'b0, x} + {1'b0, y};
-      sat_add = (sum > NPOS) ? NPOS[RANK_W-1:0] : sum[RANK_W-1:0];
+      seen = bits;
+      for (l = 1; l < NANS; l = l * 2) begin
+        seen = seen | (seen << l);
+      end
+      first_of = bits & ~(seen << 1);
     end
   endfunction
 
-  // inclusive counts of a vector's set bits from bit 0, saturated
-  function [NANS*RANK_W-1:0] prefix_count;
+  function [NANS-1:0] last_of;
     input [NANS-1:0] bits;
-    integer n;
+    reg [NANS-1:0] seen;
     integer l;
-    reg [NANS*RANK_W-1:0] step;
-    reg [NANS*RANK_W-1:0] sum;
     begin
-      for (n = 0; n < NANS; n = n + 1) begin
-        sum[n*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, bits[n]};
-      end
+      seen = bits;
       for (l = 1; l < NANS; l = l * 2) begin
-        step = sum;
-        for (n = l; n < NANS; n = n + 1) begin
-          sum[n*RANK_W+:RANK_W] = sat_add(step[n*RANK_W+:RANK_W], step[(n-l)*RANK_W+:RANK_W]);
-        end
+        seen = seen | (seen >> l);
       end
-      prefix_count = sum;
+      last_of = bits & ~(seen >> 1);
+    end
+  endfunction
+
+  // first and last in the turned order: banks from the start bank up, then
+  // the banks below it
+  function [NANS-1:0] turned_first;
+    input [NANS-1:0] bits;
+    input [NANS-1:0] upper;
+    begin
+      turned_first = ((bits & upper) != {NANS{1'b0}}) ? first_of(bits & upper) :
+          first_of(bits & ~upper);
+    end
+  endfunction
+
+  function [NANS-1:0] turned_last;
+    input [NANS-1:0] bits;
+    input [NANS-1:0] upper;
+    begin
+      turned_last = ((bits & ~upper) != {NANS{1'b0}}) ? last_of(bits & ~upper) :
+          last_of(bits & upper);
     end
   endfunction
 
   always @* begin
-    ra_pw_below = {RANK_W{1'b0}};
-    ans_take = {NANS{1'b0}};
-    ra_pw_valid = {NPOS{1'b0}};
-    ra_pw_tag = {(NPOS * TAG_W) {1'b0}};
     ra_pw_req = ans_valid & ans_pos;
     for (a = 0; a < NANS; a = a + 1) begin
-      ra_pw_hi[a] = ra_pw_req[a] && (a >= ra_turn_q);
+      ra_pw_hi[a] = (a >= ra_turn_q);
     end
-    ra_pw_lo = ra_pw_req & ~ra_pw_hi;
-    ra_pw_hi_sum = prefix_count(ra_pw_hi);
-    ra_pw_lo_sum = prefix_count(ra_pw_lo);
-    for (a = 0; a < NANS; a = a + 1) begin
-      if (ra_pw_hi[a]) begin
-        ra_pw_rank[a*RANK_W+:RANK_W] = (a == 0) ? {RANK_W{1'b0}} : ra_pw_hi_sum[(a-1)*RANK_W+:RANK_W];
-      end else begin
-        ra_pw_below = (a == 0) ? {RANK_W{1'b0}} : ra_pw_lo_sum[(a-1)*RANK_W+:RANK_W];
-        ra_pw_rank[a*RANK_W+:RANK_W] = sat_add(ra_pw_hi_sum[(NANS-1)*RANK_W+:RANK_W], ra_pw_below);
-      end
-    end
+    ra_pw_pick[0*NANS+:NANS] = turned_first(ra_pw_req, ra_pw_hi);
+    ra_pw_pick[1*NANS+:NANS] = turned_last(ra_pw_req, ra_pw_hi) & ~ra_pw_pick[0*NANS+:NANS];
+    ra_pw_rest = ra_pw_req & ~turned_first(ra_pw_req, ra_pw_hi) & ~turned_last(ra_pw_req, ra_pw_hi);
+    ra_pw_pick[2*NANS+:NANS] = turned_first(ra_pw_rest, ra_pw_hi);
+    ra_pw_pick[3*NANS+:NANS] = turned_last(ra_pw_rest, ra_pw_hi) & ~ra_pw_pick[2*NANS+:NANS];
+    ans_take = {NANS{1'b0}};
+    ra_pw_tag = {(NPOS * TAG_W) {1'b0}};
     for (g = 0; g < NPOS; g = g + 1) begin
+      ra_pw_valid[g] = (ra_pw_pick[g*NANS+:NANS] != {NANS{1'b0}});
+      ans_take = ans_take | ra_pw_pick[g*NANS+:NANS];
       for (a = 0; a < NANS; a = a + 1) begin
-        if (ra_pw_req[a] && ra_pw_rank[a*RANK_W+:RANK_W] == g[RANK_W-1:0]) begin
-          ans_take[a] = 1'b1;
-          ra_pw_valid[g] = 1'b1;
-          ra_pw_tag[g*TAG_W+:TAG_W] = ra_pw_tag[g*TAG_W+:TAG_W] | ans_tag[a*TAG_W+:TAG_W];
-        end
+        ra_pw_tag[g*TAG_W+:TAG_W] = ra_pw_tag[g*TAG_W+:TAG_W] |
+            ({TAG_W{ra_pw_pick[g*NANS+a]}} & ans_tag[a*TAG_W+:TAG_W]);
       end
     end
   end
