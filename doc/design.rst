@@ -1221,11 +1221,11 @@ of each answer port's tag and a count over the 32 ports for each entry. A
 negative answer counts in the cycle it is in its bank's answer register.
 Positive answers are rare (about one per probed lookup, plus false
 positives at about 0.003 per query), so they are written through four
-positive ports, which any bank can use. The banks are taken in bank order
-from a start bank that moves on by one every cycle, and port ``n`` takes
-the positive answer with ``n`` positive answers ahead of it in that order.
-Each rank is a count over the 32 answer registers, saturated at four and
-summed in a tree of five levels. A port sets the positive bit of its
+positive ports, which any bank can use. The banks are ordered from a start
+bank that moves on by one every cycle. Ports 0 and 1 take the first and the
+last positive answer in that order, and ports 2 and 3 the first and the
+last of the other positive answers, each found by a prefix OR over the 32
+answer registers. A port sets the positive bit of its
 answer's tag and lets the answer count. A positive answer that gets no port
 stays in its bank (see "Bank") and counts only in the cycle its bit is
 written, so a lookup is never complete with a positive bit still to come.
@@ -1240,7 +1240,12 @@ positive, and a lookup positive at every length (the worst case of the
 positive answers a cycle, well above the one probe a cycle of each probe
 lane that takes them.
 
-Ports tied to a fixed group of banks were tried first. With two positive
+Ports tied to a fixed group of banks were tried first, and then ports
+that ranked every positive answer by a saturated count of the ones ahead
+of it. In the synthesis of ``jl_bf`` described under "Cell budget",
+reassembly came to 66,727 cells with eight ports of four banks and to
+76,283 with the count tree, whose path from the answer registers to the
+head pointer missed the clock by 730 ps. With two positive
 answers of an unloaded lookup in one group, the lookup left a cycle late,
 which ``t_latency`` 20 shows for four ports of eight banks. On the small
 public-shaped table of ``t_perf_lookup`` 111 (``BF_WORD_AW`` 6) about 2.3
