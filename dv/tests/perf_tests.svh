@@ -1,6 +1,7 @@
 // performance, bound and memory error tests, and requests that meet on one resource
 
 `include "t_perf_common.svh"
+`include "t_filter_credit.svh"
 `include "t_perf.svh"
 `include "t_insert.svh"
 `include "t_kick_bound.svh"
@@ -53,6 +54,7 @@ task automatic run_extra_test(input string name, output bit found);
     "t_cover_ecc": t_cover_ecc();
     "t_probe_pool": t_probe_pool();
     "t_full_churn": t_full_churn();
+    "t_filter_credit": t_filter_credit();
 `endif
     default: found = 0;
   endcase

@@ -105,9 +105,64 @@ task automatic eq4_family(input bit family);
   marked_family = -1;
 endtask
 
+// every marked lookup against the bound, by tag
+int marked_over = 0;
+int inflight_max = 0;
+
+always @(posedge clk) begin
+  if (rst_n && m_rsp_tvalid && m_rsp_tready && tag_marked[m_rsp_tdata[15:0]]) begin
+    automatic int latency = int'(cycle - accepted_at[m_rsp_tdata[15:0]]);
+    if (latency > LATENCY_BOUND) begin
+      marked_over++;
+      tb_fail($sformatf("eq4: tag %04h answered %0d cycles after acceptance", m_rsp_tdata[15:0], latency));
+    end
+  end
+  if (sb.inflight.size() > inflight_max) inflight_max = sb.inflight.size();
+end
+
+// One IPv6 address positive at all 48 lengths, looked up every cycle. Each
+// lookup follows the one before it, so only the first reads the filter, and
+// every one of them probes all 48 lengths.
+task automatic eq4_stream(input int count);
+  bit [15:0] top;
+  bit [63:0] key[$];
+  longint first;
+  int over_before = marked_over;
+  empty_top(1, top);
+  key.push_back({top, 16'($urandom), 32'($urandom)});
+  force_positive(1, top, key);
+  marked_family = 1;
+  marked_top = top;
+  marked_seen = 0;
+  latency_max_marked = 0;
+  inflight_max = 0;
+
+  src_fixed = 1;
+  src_fixed_family = 1;
+  src_fixed_address = key_address(1, key[0]);
+  first = lookups_accepted;
+  src_on = 1;
+  while (lookups_accepted - first < count) @(posedge clk);
+  src_on = 0;
+  drain();
+  src_fixed = 0;
+
+  $display("eq4: IPv6 stream of one address at /16 %04h, %0d lookups, most in flight %0d, worst latency %0d cycles",
+           top, marked_seen, inflight_max, latency_max_marked);
+  if (marked_seen != lookups_accepted - first)
+    tb_fail($sformatf("eq4 stream: %0d of %0d lookups answered", marked_seen, lookups_accepted - first));
+  if (marked_over != over_before)
+    tb_fail($sformatf("eq4 stream: %0d lookups over %0d cycles", marked_over - over_before, LATENCY_BOUND));
+  report_target("IPv6 one-address stream worst latency (cycles)", real'(latency_max_marked),
+                real'(LATENCY_BOUND), 1);
+  marked_family = -1;
+endtask
+
 task automatic t_eq4_bound();
   int routes = 400;
+  int stream = 0;
   void'($value$plusargs("ROUTES=%d", routes));
+  void'($value$plusargs("STREAM=%d", stream));
   use_length_histogram();
   init_table(1);
   rsp_stall_percent = 0;
@@ -117,6 +172,10 @@ task automatic t_eq4_bound();
   // the bound holds for every slot in flight, the most that LKP_LIMIT allows
   csr_write(R_LKP_LIMIT, 128);
   latency_max = 0;
+  if (stream > 0) begin
+    eq4_stream(stream);
+    return;
+  end
   eq4_family(1);
   eq4_family(0);
   $display("eq4: worst latency of any lookup in the test %0d cycles", latency_max);

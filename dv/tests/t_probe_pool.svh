@@ -1,10 +1,79 @@
 // lookups under probe-work pools at and beyond the limits of PROBE_POOL
 
+// PROBE_POOL written up and down while lookups of many positive lengths are
+// in flight
+task automatic pool_write_live(input int value);
+  bit [31:0] stored;
+  int target = pool_effective(value);
+  if (target > pool_allowed) pool_allowed = target;
+  csr_write(R_PROBE_POOL, value);
+  repeat (POOL_SETTLE) @(posedge clk);
+  pool_allowed = target;
+  csr_read(R_PROBE_POOL, stored);
+  if (stored != (value > POOL_MAX ? POOL_MAX : value))
+    tb_fail($sformatf("PROBE_POOL written %0d under traffic reads %0d", value, stored));
+endtask
+
+task automatic pool_in_flight(input int rounds);
+  int values[$] = '{48, 512, 100, 2047, 49, 300, 0, 1000, 150, 48, 512};
+  int worst = 0, from;
+  longint first = lookups_accepted;
+  bit feeding = 1;
+  credit_setup(32, 32, 12);
+  csr_write(R_LKP_LIMIT, 128);
+  pool_peak = 0;
+  pool_watch = 1;
+  from = sb.latency_hist.size();
+  start_lookups(0, 90);
+  fork
+    while (feeding) begin
+      if (directed_q.size() < 2 && $urandom_range(2) == 0) begin
+        automatic int pick = $urandom_range(31);
+        credit_push($urandom_range(1) ? credit_hot[pick] : credit_mixed[pick]);
+      end
+      @(posedge clk);
+    end
+  join_none
+  repeat (rounds)
+    foreach (values[i]) begin
+      repeat ($urandom_range(50, 600)) @(posedge clk);
+      pool_write_live(values[i]);
+    end
+  repeat (500) @(posedge clk);
+  feeding = 0;
+  stop_lookups();
+  drain();
+  pool_watch = 0;
+  for (int j = from; j < sb.latency_hist.size(); j++) if (sb.latency_hist[j] > worst) worst = sb.latency_hist[j];
+  $display("probe pool written under traffic: %0d lookups, %0d writes, most reserved in %0d cycles %0d, worst latency %0d",
+           lookups_accepted - first, rounds * values.size(), POOL_HOLD, pool_peak, worst);
+
+  // every credit came back: at the smallest pool an IPv6 lookup needs all of them
+  pool_set(POOL_MIN);
+  pool_peak = 0;
+  pool_watch = 1;
+  first = lookups_accepted;
+  for (int i = 0; i < 200; i++) credit_push(credit_hot[i%32]);
+  drain();
+  pool_watch = 0;
+  if (lookups_accepted - first != 200) tb_fail("probe pool after writes under traffic: lookups not accepted");
+  pool_set(POOL_MAX);
+  csr_write(R_LKP_LIMIT, 24);
+endtask
+
 task automatic t_probe_pool();
   int pools[$] = '{0, 1, 47, 48, 49, 100, 512, 2047};
   int lookups = 1000;
   void'($value$plusargs("LOOKUPS=%d", lookups));
   init_table(1);
+  if ($test$plusargs("IN_FLIGHT")) begin
+    rsp_stall_percent = 0;
+    sts_stall_percent = 0;
+    gen.nest_percent = 90;
+    fill_routes(100);
+    pool_in_flight(2);
+    return;
+  end
 
   // many lengths under few /16s, so that lookups probe several times
   gen.nest_percent = 90;

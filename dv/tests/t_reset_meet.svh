@@ -35,9 +35,98 @@ task automatic reset_recover(input string what, input bit fresh = 1);
   expect_answer(0, v4(10, 20, 30, 99), 1, 24, 20'h00A24);
 endtask
 
+// intake and the command port stay closed until the table is initialised and enabled
+bit closed_watch = 0;
+
+always @(posedge clk)
+  if (closed_watch && rst_n && (s_lkp_tready || s_cmd_tready))
+    tb_fail($sformatf("cycle %0d: s_lkp_tready %0d, s_cmd_tready %0d before initialisation", cycle, s_lkp_tready,
+                      s_cmd_tready));
+
+// One IPv6 address positive at every length looked up every cycle, with hot
+// addresses of its /16 between, up to 128 lookups in flight. Reset falls in
+// the middle of it, and a register write, a lookup and a command are
+// presented in the first cycle after it.
+task automatic reset_stream(input int round);
+  bit [31:0] value;
+  bit [1:0] resp;
+  longint accepted, commands, first;
+  int id, status;
+  string what = $sformatf("reset in a positive stream, round %0d", round);
+
+  csr_write(R_LKP_LIMIT, 128);
+  credit_setup(16, 16, 4);
+  src_fixed = 1;
+  src_fixed_family = 1;
+  src_fixed_address = key_address(1, credit_hot[0]);
+  src_on = 1;
+  for (int i = 0; i < 64; i++) credit_push(credit_hot[i%16]);
+  repeat ($urandom_range(200, 1500)) @(posedge clk);
+  $display("reset meet: %0d lookups in flight when reset falls", sb.inflight.size());
+  src_on = 0;
+  src_fixed = 0;
+  reset_now();
+
+  reset_release();
+  closed_watch = 1;
+  accepted = lookups_accepted;
+  commands = sb.cmd_accepted;
+  credit_push(credit_hot[1]);
+  post_cmd(OP_INSERT, 1, 48, credit_hot[2] & length_mask(48), 20'h00B48, id);
+  csr_write_resp(R_PROBE_POOL, POOL_MIN, 4'hF, resp);
+  if (resp != 0) tb_fail($sformatf("%s: PROBE_POOL written in the first cycle after reset: response %0d", what, resp));
+  csr_expect(R_PROBE_POOL, POOL_MIN, "PROBE_POOL written in the first cycle after reset");
+  csr_expect(R_LKP_LIMIT, 24, "LKP_LIMIT after reset");
+  csr_read(R_STATUS, value);
+  if (value & (ST_INITIALISED | ST_INIT_BUSY | ST_ENGINE_BUSY)) tb_fail($sformatf("%s: STATUS %08h", what, value));
+
+  csr_write(R_FCNT_BASE, fcnt_base);
+  csr_write(R_LCNT_BASE, lcnt_base);
+  csr_write(R_CTRL, CTRL_INIT | CTRL_INIT_SKIP_CNT);
+  wait_initialised();
+  closed_watch = 0;
+  if (lookups_accepted != accepted || sb.cmd_accepted != commands)
+    tb_fail($sformatf("%s: %0d lookups and %0d commands accepted before the table was enabled", what,
+                      lookups_accepted - accepted, sb.cmd_accepted - commands));
+  model.clear();
+  csr_write(R_CTRL, CTRL_LOOKUP_EN | CTRL_UPDATE_EN);
+  wait_status(id, status);
+  expect_status(status, ST_OK, {what, ": insert presented in the first cycle after reset"});
+  drain();
+
+  // the same stream at the smallest pool, which a credit kept from before reset would stop
+  pool_allowed = POOL_MIN;
+  pool_peak = 0;
+  pool_watch = 1;
+  csr_write(R_LKP_LIMIT, 128);
+  credit_setup(16, 16, 4);
+  first = lookups_accepted;
+  src_fixed = 1;
+  src_fixed_address = key_address(1, credit_hot[0]);
+  src_on = 1;
+  for (int i = 0; i < 64; i++) credit_push(credit_hot[i%16]);
+  while (lookups_accepted - first < 300) @(posedge clk);
+  src_on = 0;
+  src_fixed = 0;
+  drain();
+  $display("reset meet: %0d lookups after reset at pool %0d, most reserved in %0d cycles %0d",
+           lookups_accepted - first, POOL_MIN, POOL_HOLD, pool_peak);
+  pool_watch = 0;
+  pool_set(POOL_MAX);
+  csr_write(R_LKP_LIMIT, 24);
+endtask
+
 task automatic t_reset_meet();
   bit [31:0] value;
   int id, status;
+
+  if ($test$plusargs("STREAM")) begin
+    init_table(1);
+    rsp_stall_percent = 0;
+    sts_stall_percent = 0;
+    for (int round = 0; round < 3; round++) reset_stream(round);
+    return;
+  end
 
   // reset during initialisation with the counter regions being zeroed
   csr_write(R_FCNT_BASE, fcnt_base);
