@@ -218,6 +218,7 @@ module tb;
   int log_word[NB][LOG_DEPTH];
   longint log_cycle[NB][LOG_DEPTH];
   bit bad_read_now[NB];
+  bit read_now[NB];
   int bad_word_now[NB];
   longint cycle;
 
@@ -253,6 +254,7 @@ module tb;
           if (bad) read_bad[gb][addr] = 1'b1;
         end
         bad_read_now[gb] <= rd && bad;
+        read_now[gb] <= rd;
         bad_word_now[gb] <= addr;
       end
     end
@@ -483,6 +485,7 @@ module tb;
   localparam int MODE_PARITY = 7;
   localparam int MODE_HOT = 8;
   localparam int MODE_NEGATIVE = 9;
+  localparam int MODE_ALLPOS = 10;
   localparam int HOT_WORDS = 16;
 
   int gen_mode;
@@ -493,6 +496,7 @@ module tb;
   int hot_bank[HOT_WORDS];
   int hot_word[HOT_WORDS];
   int slow_bank[2];
+  int full_words[NB][$];
   int bad_list_bank[$];
   int bad_list_word[$];
   longint public_lookups;
@@ -581,6 +585,14 @@ module tb;
             automatic int s = $urandom_range(bad_list_bank.size() - 1);
             lk.hash[pick*HW+:HW] = place_hash(bad_list_bank[s], bad_list_word[s], -1);
           end
+        end
+      end
+      MODE_ALLPOS: begin
+        lk.family = 1'b1;
+        lk.mask   = '1;
+        for (int i = 0; i < NL; i++) begin
+          automatic int b = $urandom_range(NB - 1);
+          lk.hash[i*HW+:HW] = place_hash(b, full_words[b][$urandom_range(full_words[b].size()-1)], -1);
         end
       end
       default: ;
@@ -798,19 +810,32 @@ module tb;
   longint p_ret_sum;
   longint q_surplus_sum;
   longint e_surplus_sum;
-  longint p_surplus_sum;
   longint queries_sum;
   longint queries_sum_d1;
   longint queries_sum_d2;
   longint queries_sum_d3;
   longint span_sum;
-  longint p_release_sum;
   longint p_owed_max;
   longint e_ret_prev;
-  longint p_ret_prev;
   longint e_surplus_prev;
-  longint p_surplus_prev;
-  int credit_error_count[5];
+  int credit_error_count[6];
+
+  // Probe-work returns of the filter stage. The surplus (t+2) and a
+  // follower's return at release (r+2) are due in a known cycle. A negative
+  // answer is due two cycles after it is in its bank's answer register,
+  // which is no earlier than four cycles after a read of its word, and no
+  // later than its lookup's release.
+  typedef struct {
+    int     word;
+    longint ready;
+  } neg_wait_t;
+  neg_wait_t neg_wait[NB][$];
+  longint p_exact_at[longint];
+  longint p_upper_at[longint];
+  longint p_exact_sum;
+  longint p_neg_upper_sum;
+  longint p_neg_lower_sum;
+  longint p_follower_sum;
 
   // A timing fault repeats every cycle until the sums meet again, so only
   // the first few of each kind are printed. Every one is counted.
@@ -927,7 +952,12 @@ module tb;
     fin_port[e.lk.id] = r.port;
     fin_pos[e.lk.id] = seen;
     span_sum += e.span;
-    p_release_sum += $countones(e.queried) - $countones(seen);
+    if (e.follow) begin
+      p_exact_sum += $countones(e.queried) - $countones(seen);
+      p_follower_sum += $countones(e.queried) - $countones(seen);
+    end else begin
+      p_neg_lower_sum += $countones(e.queried) - $countones(seen);
+    end
     pos_sum += $countones(seen);
     released++;
   endfunction
@@ -996,18 +1026,20 @@ module tb;
       e_ret_sum = 0;
       p_ret_sum = 0;
       e_ret_prev = 0;
-      p_ret_prev = 0;
       e_surplus_prev = 0;
-      p_surplus_prev = 0;
       q_surplus_sum = 0;
       e_surplus_sum = 0;
-      p_surplus_sum = 0;
+      p_exact_sum = 0;
+      p_neg_upper_sum = 0;
+      p_neg_lower_sum = 0;
+      p_exact_at.delete();
+      p_upper_at.delete();
+      for (int b = 0; b < NB; b++) neg_wait[b].delete();
       queries_sum = 0;
       queries_sum_d1 = 0;
       queries_sum_d2 = 0;
       queries_sum_d3 = 0;
       span_sum = 0;
-      p_release_sum = 0;
       stat_queries_sum = 0;
       stat_positives_sum = 0;
       stat_bypass_sum = 0;
@@ -1073,15 +1105,38 @@ module tb;
       if (e_ret_sum < e_surplus_sum + span_before) begin
         credit_error(3, "entry credits returned late", e_ret_sum, e_surplus_sum + span_before);
       end
-      if (p_ret_prev > p_surplus_prev + p_release_sum) begin
-        credit_error(4, "probe-work credits returned early", p_ret_prev,
-                     p_surplus_prev + p_release_sum);
-      end
       e_ret_prev = e_ret_sum;
-      p_ret_prev = p_ret_sum;
       e_surplus_prev = e_surplus_sum;
-      p_surplus_prev = p_surplus_sum;
-      owed = p_surplus_sum + p_release_sum - p_ret_sum;
+
+      // Probe-work credits. A read in the previous cycle lets the waiting
+      // negative queries of its word return four cycles after it. The port
+      // is never early, and below its maximum it has nothing left over, so
+      // then everything due has come back.
+      for (int b = 0; b < NB; b++) begin
+        if (read_now[b]) begin
+          for (int i = neg_wait[b].size() - 1; i >= 0; i--) begin
+            if (neg_wait[b][i].word == bad_word_now[b] && neg_wait[b][i].ready <= cycle - 1) begin
+              p_upper_at[cycle+3] = p_upper_at.exists(cycle + 3) ? p_upper_at[cycle+3] + 1 : 1;
+              neg_wait[b].delete(i);
+            end
+          end
+        end
+      end
+      if (p_exact_at.exists(cycle)) begin
+        p_exact_sum += p_exact_at[cycle];
+        p_exact_at.delete(cycle);
+      end
+      if (p_upper_at.exists(cycle)) begin
+        p_neg_upper_sum += p_upper_at[cycle];
+        p_upper_at.delete(cycle);
+      end
+      if (p_ret_sum > p_exact_sum + p_neg_upper_sum) begin
+        credit_error(4, "probe-work credits returned early", p_ret_sum, p_exact_sum + p_neg_upper_sum);
+      end
+      if (bf_req_pcredit_ret < PRET_MAX && p_ret_sum < p_exact_sum + p_neg_lower_sum) begin
+        credit_error(5, "probe-work credits returned late", p_ret_sum, p_exact_sum + p_neg_lower_sum);
+      end
+      owed = p_exact_sum + p_neg_lower_sum - p_ret_sum;
       if (owed > p_owed_max) p_owed_max = owed;
 
       // arrival of this cycle
@@ -1095,8 +1150,20 @@ module tb;
           sb[found].arrive = cycle;
           q_surplus_sum += sb[found].qsurplus;
           e_surplus_sum += sb[found].esurplus;
-          p_surplus_sum += sb[found].psurplus;
           queries_sum += sb[found].queries;
+          p_exact_at[cycle+2] = p_exact_at.exists(cycle + 2) ? p_exact_at[cycle+2] + sb[found].psurplus :
+              sb[found].psurplus;
+          if (!sb[found].follow) begin
+            for (int i = 0; i < NL; i++) begin
+              if (sb[found].queried[i] && (!sb[found].pos[i] || sb[found].amb[i])) begin
+                automatic bit [HW-1:0] h = sb[found].lk.hash[i*HW+:HW];
+                automatic neg_wait_t n;
+                n.word  = hash_word(h);
+                n.ready = cycle + 2;
+                neg_wait[hash_bank(h)].push_back(n);
+              end
+            end
+          end
         end
       end
       queries_sum_d3 = queries_sum_d2;
@@ -1179,7 +1246,16 @@ module tb;
       for (int i = 0; i < NL; i++) begin
         h   = sb[n].lk.hash[i*HW+:HW];
         hit = sb[n].queried[i] && hash_bank(h) == bank && hash_word(h) == word;
-        if (hit && word_positive(model[bank][word], h) != sb[n].pos[i]) sb[n].amb[i] = 1'b1;
+        if (hit && word_positive(model[bank][word], h) != sb[n].pos[i]) begin
+          // an arrived query expected positive may now read negative
+          if (sb[n].pos[i] && !sb[n].amb[i] && sb[n].arrive >= 0 && !sb[n].follow) begin
+            automatic neg_wait_t w;
+            w.word  = word;
+            w.ready = (sb[n].arrive + 2 > cycle) ? sb[n].arrive + 2 : cycle;
+            neg_wait[bank].push_back(w);
+          end
+          sb[n].amb[i] = 1'b1;
+        end
       end
     end
   endfunction
@@ -1263,7 +1339,15 @@ module tb;
   // Every pool is full and every count balances once the stage is empty.
   int drained_checks;
   task automatic check_drained(string where);
+    int waiting = 0;
     drained_checks++;
+    for (int b = 0; b < NB; b++) waiting += neg_wait[b].size();
+    if (p_ret_sum != p_exact_sum + p_neg_lower_sum || p_exact_at.size() != 0 || waiting != 0) begin
+      $error(
+          "%s: filter stage returned %0d probe-work credits, %0d due; %0d queries never read after arrival",
+          where, p_ret_sum, p_exact_sum + p_neg_lower_sum, waiting);
+      errors++;
+    end
     if (q_pool != QPOOL || e_pool != EPOOL || p_pool != PPOOL) begin
       $error(
           "%s: pools not full after draining: query %0d of %0d, entry %0d of %0d, probe-work %0d of %0d",
@@ -1656,7 +1740,6 @@ module tb;
     int p_first;
     longint full0;
     lookup_t a;
-    lookup_t b;
 
     shuffle_banks(banks);
     lk = blank_lookup(1'b1);
@@ -1671,15 +1754,15 @@ module tb;
     id = send(lk);
     drain("split lookup credits");
     log_returns = 1'b0;
-    // The 8 unqueried credits come two cycles after arrival, the rest
-    // around the release.
+    // The 8 unqueried credits come two cycles after arrival, and the 37
+    // negative answers from the first answers (t+6) to the release.
     arrive = fin_arrive[id];
     leave = arrive + fin_latency[id];
     p_first = 0;
     foreach (p_ret_at[t]) begin
       p_total += p_ret_at[t];
       if (t == arrive + 2) p_first += p_ret_at[t];
-      if (p_ret_at[t] != 0 && t != arrive + 2 && (t < leave - 1 || t > leave + 1)) begin
+      if (p_ret_at[t] != 0 && t != arrive + 2 && (t < arrive + 6 || t > leave)) begin
         $error("split lookup: %0d probe-work credits at cycle %0d, it arrived at 0 and left at %0d",
                p_ret_at[t], t - arrive, leave - arrive);
         errors++;
@@ -1692,23 +1775,20 @@ module tb;
       errors++;
     end
 
-    // A 48-length lookup with one positive to a probe port, and after it
-    // one with none to jl_rob, which completes first, so both are released
-    // together and return 95 probe-work credits at once. Empty IPv6 lookups
-    // arrive in every cycle after them, each returning 48, so the release
-    // cycle owes more than the port carries.
+    // A 48-length leader whose answers all test negative, eight of them in
+    // one bank, and ten followers behind it. The followers leave two a
+    // cycle once the leader is complete, each returning 48, while empty IPv6
+    // lookups arrive behind them with 48 each, so the port carries its most
+    // and the excess waits in the carry.
     full0 = p_ret_full_cycles;
-    for (int n = 0; n < 100; n++) begin
+    for (int n = 0; n < 60; n++) begin
       shuffle_banks(banks);
       a = blank_lookup(1'b1);
-      b = blank_lookup(1'b1);
       for (int i = 0; i < NL; i++) begin
         automatic int slow = (i < 8) ? banks[0] : banks[1+i%31];
-        a = with_query(a, i, slow, 16 * i + n, i == 30);
-        b = with_query(b, i, banks[1+i%31], 16 * i + n + 8, 0);
+        a = with_query(a, i, slow, 16 * i + n, 0);
       end
-      void'(send(a));
-      void'(send(b));
+      for (int k = 0; k < 11; k++) void'(send(a));
       for (int k = 0; k < 16; k++) void'(send(blank_lookup(1'b1)));
     end
     drain("probe-work carry");
@@ -1719,6 +1799,191 @@ module tb;
       errors++;
     end
     split_done = 1;
+  endtask
+
+  // probe-work returns of one lookup, or a leader and its follower, on an idle stage
+  task automatic expect_returns(string what, longint arrive, int want[int]);
+    foreach (p_ret_at[t]) begin
+      automatic int offset = int'(t - arrive);
+      automatic int expected = want.exists(offset) ? want[offset] : 0;
+      if (p_ret_at[t] != expected) begin
+        $error("%s: %0d probe-work credits at t+%0d, expected %0d", what, p_ret_at[t], offset, expected);
+        errors++;
+      end
+    end
+    foreach (want[offset]) begin
+      if (!p_ret_at.exists(arrive + offset)) begin
+        $error("%s: t+%0d not seen", what, offset);
+        errors++;
+      end
+    end
+  endtask
+
+  // Exact return cycles of lone lookups whose queries are all in different
+  // banks, so every answer is in its answer register at t+4. Positive
+  // answers of one port's eight banks are taken one a cycle, and the lookup
+  // leaves a cycle later for each one that waits.
+  int lone_done;
+  task automatic lone_credit_checks();
+    int banks[NB];
+    int want[int];
+    int groups[4];
+    int id;
+    int lead;
+    int most;
+    lookup_t lk;
+    string what;
+
+    // the example of the design: A with 10 lengths in 10 banks and its follower B
+    for (int all_negative = 0; all_negative < 2; all_negative++) begin
+      shuffle_banks(banks);
+      lk = blank_lookup(1'b1);
+      for (int k = 0; k < 10; k++)
+        lk = with_query(lk, 4 * k + 3, banks[k], $urandom_range(WORDS - 1), (k == 6 && all_negative == 0));
+      p_ret_at.delete();
+      log_returns = 1'b1;
+      lead = send(lk);
+      id = send(lk);
+      drain("leader and follower credits");
+      log_returns = 1'b0;
+      want.delete();
+      want[2] = 38;
+      want[3] = 38;
+      want[6] = all_negative ? 20 : 18;
+      what = all_negative ? "leader and follower, 10 negative lengths" :
+          "leader and follower, 9 negative lengths and 1 positive";
+      expect_returns(what, fin_arrive[lead], want);
+      expect_alone(lead, all_negative != 0, all_negative ? 5 : 6, what);
+      if (!fin_latency.exists(id) || fin_arrive[id] + fin_latency[id] != fin_arrive[lead] + fin_latency[lead]) begin
+        $error("%s: the follower did not leave with its leader", what);
+        errors++;
+      end
+    end
+
+    // A negative answer returns two cycles after it is in its answer
+    // register, also when its lookup waits behind a slower head. A has eight
+    // positive lengths in one bank, B arrives a cycle later with ten negative
+    // lengths in ten other banks and leaves with A.
+    for (int round = 0; round < 4; round++) begin
+      automatic lookup_t a = blank_lookup(1'b1);
+      shuffle_banks(banks);
+      for (int k = 0; k < 8; k++) a = with_query(a, 40 + k, banks[0], 300 * k + round, 1);
+      lk = blank_lookup(1'b1);
+      for (int k = 0; k < 10; k++) lk = with_query(lk, 3 * k + round, banks[k+1], $urandom_range(WORDS - 1), 0);
+      p_ret_at.delete();
+      log_returns = 1'b1;
+      lead = send(a);
+      id = send(lk);
+      drain("negative answers behind a slow head");
+      log_returns = 1'b0;
+      want.delete();
+      want[2] = 40;
+      want[3] = 38;
+      want[7] = 10;
+      expect_returns("ten negative answers behind a head with eight positive lengths in one bank", fin_arrive[lead],
+                     want);
+      if (fin_arrive[id] + fin_latency[id] <= fin_arrive[lead] + 7)
+        $fatal(1, "the lookup behind the slow head left at t+%0d, before its returns could be told apart",
+               fin_arrive[id] + fin_latency[id] - fin_arrive[lead]);
+    end
+
+    // positives spread over the four positive ports, or stacked on one
+    for (int round = 0; round < 24; round++) begin
+      automatic int count = 6 + $urandom_range(26);
+      automatic int positives = (round < 8) ? round + 1 : $urandom_range(count);
+      automatic bit family = (round % 5 != 4);
+      shuffle_banks(banks);
+      // the first rounds put 1 to 8 positives into banks of one port
+      if (round < 8) begin
+        automatic int g = $urandom_range(3);
+        for (int k = 0; k < 8; k++) banks[k] = 8 * g + k;
+        for (int k = 8; k < NB; k++) banks[k] = (8 * g + k) % NB;
+      end
+      if (!family && count > 16) count = 16;
+      if (positives > count) positives = count;
+      lk = blank_lookup(family);
+      foreach (groups[g]) groups[g] = 0;
+      for (int k = 0; k < count; k++) begin
+        lk = with_query(lk, family ? 47 - k : 15 - k, banks[k], $urandom_range(WORDS - 1), k < positives);
+        if (k < positives) groups[banks[k]/8]++;
+      end
+      if ($countones(model_lookup(lk).pos) != positives) $fatal(1, "lone lookup not as planned");
+      most = 0;
+      foreach (groups[g]) if (groups[g] > most) most = groups[g];
+      p_ret_at.delete();
+      log_returns = 1'b1;
+      id = send(lk);
+      drain("lone lookup credits");
+      log_returns = 1'b0;
+      want.delete();
+      want[2] = reserve_q(family) - count;
+      want[6] = count - positives;
+      what = $sformatf("lone lookup with %0d lengths, %0d positive, at most %0d on one positive port", count,
+                       positives, most);
+      expect_returns(what, fin_arrive[id], want);
+      expect_alone(id, positives == 0, positives == 0 ? 5 : 6 + most - 1, what);
+    end
+
+    // no query: the whole reservation two cycles after arrival
+    for (int n = 0; n < 3; n++) begin
+      lk = blank_lookup(n != 0);
+      if (n == 2) begin
+        lk.mask = 48'h0000_00F0_F00F;
+        lk.unc  = 1'b1;
+      end
+      p_ret_at.delete();
+      log_returns = 1'b1;
+      id = send(lk);
+      drain("lone lookup without a query");
+      log_returns = 1'b0;
+      want.delete();
+      want[2] = reserve_q(lk.family);
+      expect_returns($sformatf("lone IPv%0d lookup without a query", lk.family ? 6 : 4), fin_arrive[id], want);
+    end
+    lone_done = 1;
+  endtask
+
+  // Lookups of 48 lengths that all test positive, from words with every bit
+  // set or with bad parity, so that the four positive ports carry the run.
+  task automatic all_positive_run(bit bad_parity, int count, output real rate);
+    for (int b = 0; b < NB; b++) begin
+      full_words[b].delete();
+      for (int n = 0; n < 4; n++) begin
+        automatic int w = (1000 + 37 * n + 5 * b + (bad_parity ? 2000 : 0)) % WORDS;
+        if (bad_parity) begin
+          model[b][w] = with_parity(rand_word(50));
+          make_bad(b, w);
+        end else begin
+          model[b][w] = with_parity('1);
+          load_word(b, w);
+        end
+        full_words[b].push_back(w);
+      end
+    end
+    // From an empty stage every released positive length went through one
+    // of the four positive ports since the start.
+    begin
+      automatic longint pos0 = pos_sum;
+      automatic longint cycle0 = cycle;
+      automatic bit watch = 1'b1;
+      automatic longint most = 0;
+      fork
+        while (watch) begin
+          @(posedge clk);
+          #1;
+          if (pos_sum - pos0 - 4 * (cycle - cycle0) > most) most = pos_sum - pos0 - 4 * (cycle - cycle0);
+        end
+      join_none
+      run_rate(MODE_ALLPOS, count, rate);
+      drain(bad_parity ? "48 positive lengths from bad words" : "48 positive lengths from full words");
+      watch = 1'b0;
+      @(posedge clk);
+      if (most > 0) begin
+        $error("48 positive lengths: %0d more positive answers released than four ports carry since the start",
+               most);
+        errors++;
+      end
+    end
   endtask
 
   // A bank answering a group of queries on one word does not read until the
@@ -1930,6 +2195,8 @@ module tb;
     real rate_len48;
     real rate_parity;
     real rate_negative;
+    real rate_allpos;
+    real rate_badpos;
     real rate_same[5];
     int wait_count;
     int max_wait;
@@ -2140,6 +2407,9 @@ module tb;
     drain("48-length run");
 
     split_credit_checks();
+    lone_credit_checks();
+    all_positive_run(1'b0, 1500, rate_allpos);
+    all_positive_run(1'b1, 1000, rate_badpos);
 
     // mixed masks, uncorrectable entries and forced collisions, with engine rewrites
     gen_mode   = MODE_MIXED;
@@ -2276,7 +2546,8 @@ module tb;
              multi_bank_checks, drop_sum);
     if (blocked_checks != 1 || multi_bank_checks != 8 || follower_count == 0 || latency_done != 1 ||
         full_queue_done != 1 || fill_done != 1 || identical_done != 1 || follower_span_done != 18 ||
-        split_done != 1 || parity_split_done != 1 || reset_done != 1 || busy_write_done != 1 || drained_checks < 30) begin
+        split_done != 1 || parity_split_done != 1 || reset_done != 1 || busy_write_done != 1 || lone_done != 1 ||
+        drained_checks < 30) begin
       $error("a directed check did not run");
       errors++;
     end
@@ -2305,6 +2576,16 @@ module tb;
     end
     if (rate_len48 < 0.33) begin
       $error("48-length run below 0.33 lookups a cycle");
+      errors++;
+    end
+
+    // Lookups positive at every length must pass the four positive ports
+    // faster than the two probe lanes, one probe a cycle each, take them.
+    $display(
+        "lookups per cycle: 48 positive lengths from full words %0.4f, from bad words %0.4f (%0.2f and %0.2f positive answers a cycle, four ports)",
+        rate_allpos, rate_badpos, 48.0 * rate_allpos, 48.0 * rate_badpos);
+    if (48.0 * rate_allpos < 2.0 || 48.0 * rate_badpos < 2.0) begin
+      $error("48 positive lengths below two positive answers a cycle");
       errors++;
     end
     if (errors == 0) $display("PASS");
