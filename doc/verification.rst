@@ -92,7 +92,17 @@ lists is an error and fails the run.
        run), unloaded latencies, followers, full bank queues and a full
        ring, one error per bad read, engine writes under load, reset in
        mid-stream, and the rates of the section "Sizing" in design.rst at
-       the full word count
+       the full word count. Probe-work returns are checked every cycle: a
+       negative answer no earlier than four cycles after a read of its word,
+       and everything due, a follower's return at release included, once
+       the port is below 127. Lone lookups with their queries in different
+       banks must return the surplus at t+2 and every negative answer at
+       t+6, and leave a cycle later for each positive answer that waits for
+       one of the four positive ports, as must a lookup behind a slower head
+       and the leader and follower of the example in design.rst. Runs of
+       lookups positive at all 48 lengths, from full words and from words
+       with bad parity, must complete, never release more than four positive
+       answers a cycle from an empty stage, and pass at least two a cycle
    * - unit/prb
      - longest-first probing against a model, duplicate copies during moves,
        double-bit errors, engine preemption, credit returns
@@ -197,7 +207,10 @@ lists is an error and fails the run.
        bucket or an entry more than once, only the lower bound is checked
    * - t_eq4_bound
      - lookups positive at every length, alone and filling every slot
-       (LKP_LIMIT 128), within 1,024 cycles
+       (LKP_LIMIT 128), within 1,024 cycles. With ``+STREAM=n`` one IPv6
+       address positive at all 48 lengths is looked up every cycle n times,
+       so that every lookup after the first follows the one before it, and
+       each lookup is checked against the bound by tag
    * - t_same_route
      - short sequences of inserts, deletes and modifies of one route with no
        gap between them (insert then delete, delete then insert, a second
@@ -251,7 +264,13 @@ lists is an error and fails the run.
      - one bit of a route cleared in its filter word (bad parity), then an
        insert or delete of another route in the same word, or the delete of
        the route itself, under lookups of both: the word must then equal its
-       counter beat and hold the bits of every installed route
+       counter beat and hold the bits of every installed route. With
+       ``+CREDIT``, at PROBE_POOL 48, four words that one IPv6 key has read
+       negative get bad parity: the next lookup of the key must count
+       exactly four errors at 0x180, with the records logged and 0x18C
+       adding up to them, and the words must be rewritten from their
+       counters; then the key and another address alternate while the words
+       break again one by one, with every error accounted for
    * - t_write_share
      - short-route walks under full-rate lookups with WRITE_SHARE 0, 1, 2,
        3, 16 and 255 and KICK_LIMIT 63: every command completes, and the
@@ -264,7 +283,13 @@ lists is an error and fails the run.
        index entry; a register write presented in the first cycle after each
        reset (a default next hop, CTRL.INIT, ERR_IRQ_EN) completes and takes
        effect, nothing is left initialised or flagged, and the table is
-       empty and usable after initialisation
+       empty and usable after initialisation. With ``+STREAM``, reset falls
+       three times in a stream of IPv6 lookups positive at every length with
+       up to 128 in flight. A PROBE_POOL write of 48, a lookup and an insert
+       are presented in the first cycle after it: the write completes,
+       neither ``s_lkp_tready`` nor ``s_cmd_tready`` rises before the table
+       is initialised and enabled, and the stream then runs at the pool of
+       48
    * - t_cover_ecc
      - a short route deleted under full-rate lookups while the hash-table
        entry of the route covering it has a double-bit error, in both
@@ -280,7 +305,18 @@ lists is an error and fails the run.
        49, 100, 512 and 2,047 and LKP_LIMIT 128, each pool written with
        lookups stopped: the value reads back (2,047 as 512), nothing hangs,
        and every lookup completes within 1,024 cycles with the response port
-       open
+       open. With ``+IN_FLIGHT`` the pool is written up and down 22 times
+       while IPv6 lookups positive at every length or at a few lengths are
+       in flight: every answer is checked, and afterwards an IPv6 stream at
+       a pool of 48 must still flow
+   * - t_filter_credit
+     - IPv6 lookups positive at all 48 lengths alternating with lookups of
+       the same /16 positive at 2 to 12 lengths, some of them matching a
+       route, so that negative answers return while positive ones wait for
+       their ports, with the response port open, stalled, and at PROBE_POOL
+       48. Every answer and tag is checked, the filter queries (0x118) must
+       be 48 a lookup and the positive ones (0x11C) at least the forced
+       count
    * - t_full_churn
      - 1,010 long routes offered to a hash table of 1,024 entries, then
        inserts, deletes and modifies under lookups of installed routes, so
@@ -288,6 +324,14 @@ lists is an error and fails the run.
        test list's seed); relocations must occur, and the invariants of
        t_invariants hold at the end, so a failed insert must leave its
        counters as they were
+
+The tests that run at a small PROBE_POOL check intake against it: a lookup
+takes 16 or 48 probe-work credits at acceptance, and none of them can
+return before its index entry reaches the filter stage four cycles later,
+so the reservations of the lookups accepted in any four consecutive cycles
+must fit in the pool. While the pool is written under traffic, the larger
+of the old and new value applies until eight cycles after the write's
+response.
 
 A line marked ``random-start`` starts every register and RAM of ``jl_top``
 from random two-state values drawn from the line's seed. Where the reset
