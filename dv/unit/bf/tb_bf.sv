@@ -231,6 +231,14 @@ module tb;
       always @(ev_load_one) begin
         if (bd_bank == gb) dut.g_bank[gb].u_ram.g_model.mem[bd_word] = model[gb][bd_word];
       end
+      // done means the RAM holds the new word
+      always @(posedge clk) begin
+        if (rst_n && bf_upd_wr_done && upd_bf_wr_req && upd_bf_wr_bank == gb &&
+            dut.g_bank[gb].u_ram.g_model.mem[upd_bf_wr_word] !== with_parity(upd_bf_wr_data)) begin
+          $error("write done for bank %0d word %0d before the RAM holds the word", gb, upd_bf_wr_word);
+          errors++;
+        end
+      end
       always @(ev_compare_all) begin
         for (int w = 0; w < WORDS; w++) begin
           if (dut.g_bank[gb].u_ram.g_model.mem[w] !== model[gb][w]) bd_mismatch++;
@@ -2256,13 +2264,18 @@ module tb;
     end
     $display("init: %0d cycles", init_cycles);
 
-    // engine writes with no traffic
+    // Engine writes with no traffic. A request that rises in cycle a at an
+    // idle bank writes the RAM in a+1 and raises done in a+3.
     for (int n = 0; n < 64; n++) begin
       automatic int b = $urandom_range(NB - 1);
       automatic int w = $urandom_range(WORDS - 1);
       automatic logic [63:0] d = rand_word(70);
       engine_write(b, w, d, wait_count);
       model[b][w] = with_parity(d);
+      if (wait_count != 4) begin
+        $error("engine write to an idle bank: done in a+%0d, expected a+3", wait_count - 1);
+        errors++;
+      end
     end
     compare_arrays("engine writes");
 
