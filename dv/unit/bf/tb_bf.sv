@@ -2209,6 +2209,7 @@ module tb;
     int wait_count;
     int max_wait;
     int init_cycles;
+    int init_write_done;
     int seed;
     int multi_bank_checks;
     int blocked_checks;
@@ -2246,18 +2247,41 @@ module tb;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // initialisation writes every word to zero
+    // Initialisation writes every word to zero. An engine write that
+    // arrives while it runs waits for it to end, so its word keeps the data.
     upd_bf_init_req <= 1'b1;
     init_cycles = 0;
+    init_write_done = -1;
+    fork
+      begin
+        repeat (100) @(posedge clk);
+        upd_bf_wr_bank <= 5'd9;
+        upd_bf_wr_word <= AW'(WORDS - 3);
+        upd_bf_wr_data <= 64'hFEDC_BA98_7654_3210;
+        upd_bf_wr_req  <= 1'b1;
+        do @(posedge clk); while (!bf_upd_wr_done);
+        init_write_done = init_cycles;
+        upd_bf_wr_req <= 1'b0;
+      end
+    join_none
     do begin
       @(posedge clk);
       init_cycles++;
       if (init_cycles > WORDS + 100) $fatal(1, "init did not finish");
     end while (!bf_upd_init_done);
     upd_bf_init_req <= 1'b0;
+    while (init_write_done < 0 && init_cycles < WORDS + 200) begin
+      @(posedge clk);
+      init_cycles++;
+    end
     repeat (3) @(posedge clk);
     for (int b = 0; b < NB; b++) for (int w = 0; w < WORDS; w++) model[b][w] = '0;
-    compare_arrays("init");
+    model[9][WORDS-3] = with_parity(64'hFEDC_BA98_7654_3210);
+    compare_arrays("init with an engine write during it");
+    if (init_write_done < WORDS) begin
+      $error("engine write during initialisation done at cycle %0d of it", init_write_done);
+      errors++;
+    end
     if (init_done_count != 1) begin
       $error("init: %0d done pulses", init_done_count);
       errors++;
