@@ -102,7 +102,10 @@ lists is an error and fails the run.
        and the leader and follower of the example in design.rst. Runs of
        lookups positive at all 48 lengths, from full words and from words
        with bad parity, must complete, never release more than four positive
-       answers a cycle from an empty stage, and pass at least two a cycle
+       answers a cycle from an empty stage, and pass at least two a cycle.
+       An engine write to an idle bank must raise done in a+3 for a request
+       that rises in a, the RAM must hold the word at every done, and a
+       write requested during initialisation waits for it to end
    * - unit/prb
      - longest-first probing against a model, duplicate copies during moves,
        double-bit errors, engine preemption, credit returns
