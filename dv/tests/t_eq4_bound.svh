@@ -128,6 +128,7 @@ task automatic eq4_stream(input int count);
   bit [63:0] key[$];
   longint first;
   int over_before = marked_over;
+  bit [31:0] limit, no_slot, no_credit;
   empty_top(1, top);
   key.push_back({top, 16'($urandom), 32'($urandom)});
   force_positive(1, top, key);
@@ -137,6 +138,8 @@ task automatic eq4_stream(input int count);
   latency_max_marked = 0;
   inflight_max = 0;
 
+  csr_read(R_LKP_LIMIT, limit);
+  stat_clear();
   src_fixed = 1;
   src_fixed_family = 1;
   src_fixed_address = key_address(1, key[0]);
@@ -146,9 +149,12 @@ task automatic eq4_stream(input int count);
   src_on = 0;
   drain();
   src_fixed = 0;
+  stat_read('h2C, no_slot);
+  stat_read('h30, no_credit);
 
-  $display("eq4: IPv6 stream of one address at /16 %04h, %0d lookups, most in flight %0d, worst latency %0d cycles",
-           top, marked_seen, inflight_max, latency_max_marked);
+  $display("eq4: IPv6 stream of one address at /16 %04h, %0d lookups, most in flight %0d (LKP_LIMIT %0d), worst latency %0d cycles",
+           top, marked_seen, inflight_max, limit, latency_max_marked);
+  $display("eq4: intake refused at LKP_LIMIT in %0d cycles, for probe-work credits in %0d", no_slot, no_credit);
   if (marked_seen != lookups_accepted - first)
     tb_fail($sformatf("eq4 stream: %0d of %0d lookups answered", marked_seen, lookups_accepted - first));
   if (marked_over != over_before)
