@@ -17,6 +17,15 @@ module tb;
   localparam LOG_DEPTH = 64;
   localparam DEFAULT_LENGTHS = "dv/tests/cases/queried_lengths_public.txt";
 
+  // unloaded latencies from idx_bf_valid: to a probe port, to jl_rob after
+  // negative answers, and without a query; the answers of a lone lookup are
+  // in their answer registers two cycles before it reaches a probe port
+  localparam LAT_PRB = 7;
+  localparam LAT_ROB = 6;
+  localparam LAT_NONE = 2;
+  localparam LAT_ANSWER = LAT_PRB - 2;
+  localparam LAT_READ = LAT_PRB - 4;
+
   localparam [1:0] KIND_DEFAULT = 2'd0;
   localparam [1:0] KIND_MATCH = 2'd1;
   localparam [1:0] KIND_ERROR = 2'd2;
@@ -1167,7 +1176,7 @@ module tb;
                 automatic bit [HW-1:0] h = sb[found].lk.hash[i*HW+:HW];
                 automatic neg_wait_t n;
                 n.word  = hash_word(h);
-                n.ready = cycle + 2;
+                n.ready = cycle + LAT_READ;
                 neg_wait[hash_bank(h)].push_back(n);
               end
             end
@@ -1259,7 +1268,7 @@ module tb;
           if (sb[n].pos[i] && !sb[n].amb[i] && sb[n].arrive >= 0 && !sb[n].follow) begin
             automatic neg_wait_t w;
             w.word  = word;
-            w.ready = (sb[n].arrive + 2 > cycle) ? sb[n].arrive + 2 : cycle;
+            w.ready = (sb[n].arrive + LAT_READ > cycle) ? sb[n].arrive + LAT_READ : cycle;
             neg_wait[bank].push_back(w);
           end
           sb[n].amb[i] = 1'b1;
@@ -1502,7 +1511,7 @@ module tb;
       clear_read_log();
       id = send(lk);
       drain("latency to a probe port");
-      expect_alone(id, 0, 6, "unloaded lookup to a probe port");
+      expect_alone(id, 0, LAT_PRB, "unloaded lookup to a probe port");
       expect_reads(lk, "unloaded lookup to a probe port");
     end
 
@@ -1515,7 +1524,7 @@ module tb;
     clear_read_log();
     id = send(lk);
     drain("latency to jl_rob");
-    expect_alone(id, 1, 5, "unloaded lookup with every query negative");
+    expect_alone(id, 1, LAT_ROB, "unloaded lookup with every query negative");
     expect_reads(lk, "unloaded lookup with every query negative");
 
     // no query: empty mask, uncorrectable entry, IPv4 with only upper mask bits
@@ -1529,7 +1538,7 @@ module tb;
       clear_read_log();
       id = send(lk);
       drain("latency without a query");
-      expect_alone(id, 1, 2, "unloaded lookup without a query");
+      expect_alone(id, 1, LAT_NONE, "unloaded lookup without a query");
       expect_reads(lk, "unloaded lookup without a query");
     end
 
@@ -1552,7 +1561,7 @@ module tb;
       id = send(lk);
       drain("latency with words in one bank");
       what = $sformatf("unloaded lookup with %0d words in one bank", extra + 1);
-      expect_alone(id, 0, 6 + extra, what);
+      expect_alone(id, 0, LAT_PRB + extra, what);
       expect_reads(lk, what);
     end
     latency_done = 1;
@@ -1579,7 +1588,7 @@ module tb;
       clear_read_log();
       id = send(lk);
       drain("full bank queue");
-      expect_alone(id, 0, 6 + 19, "lookup with 20 words in one bank");
+      expect_alone(id, 0, LAT_PRB + 19, "lookup with 20 words in one bank");
       expect_reads(lk, "lookup with 20 words in one bank");
       $display("lookup with 20 words in one bank: %0d cycles to its probe port", fin_latency[id]);
     end
@@ -1763,14 +1772,14 @@ module tb;
     drain("split lookup credits");
     log_returns = 1'b0;
     // The 8 unqueried credits come two cycles after arrival, and the 37
-    // negative answers from the first answers (t+6) to the release.
+    // negative answers from the first answers to the release.
     arrive = fin_arrive[id];
     leave = arrive + fin_latency[id];
     p_first = 0;
     foreach (p_ret_at[t]) begin
       p_total += p_ret_at[t];
       if (t == arrive + 2) p_first += p_ret_at[t];
-      if (p_ret_at[t] != 0 && t != arrive + 2 && (t < arrive + 6 || t > leave)) begin
+      if (p_ret_at[t] != 0 && t != arrive + 2 && (t < arrive + LAT_ANSWER + 2 || t > leave)) begin
         $error("split lookup: %0d probe-work credits at cycle %0d, it arrived at 0 and left at %0d",
                p_ret_at[t], t - arrive, leave - arrive);
         errors++;
@@ -1828,7 +1837,7 @@ module tb;
   endtask
 
   // Exact return cycles of lone lookups whose queries are all in different
-  // banks, so every answer is in its answer register at t+4. Positive
+  // banks, so every answer is in its answer register at once. Positive
   // answers of one port's eight banks are taken one a cycle, and the lookup
   // leaves a cycle later for each one that waits.
   int lone_done;
@@ -1857,11 +1866,11 @@ module tb;
       want.delete();
       want[2] = 38;
       want[3] = 38;
-      want[6] = all_negative ? 20 : 18;
+      want[LAT_ANSWER+2] = all_negative ? 20 : 18;
       what = all_negative ? "leader and follower, 10 negative lengths" :
           "leader and follower, 9 negative lengths and 1 positive";
       expect_returns(what, fin_arrive[lead], want);
-      expect_alone(lead, all_negative != 0, all_negative ? 5 : 6, what);
+      expect_alone(lead, all_negative != 0, all_negative ? LAT_ROB : LAT_PRB, what);
       if (!fin_latency.exists(id) || fin_arrive[id] + fin_latency[id] != fin_arrive[lead] + fin_latency[lead]) begin
         $error("%s: the follower did not leave with its leader", what);
         errors++;
@@ -1887,10 +1896,10 @@ module tb;
       want.delete();
       want[2] = 40;
       want[3] = 38;
-      want[7] = 10;
+      want[LAT_ANSWER+3] = 10;
       expect_returns("ten negative answers behind a head with eight positive lengths in one bank", fin_arrive[lead],
                      want);
-      if (fin_arrive[id] + fin_latency[id] <= fin_arrive[lead] + 7)
+      if (fin_arrive[id] + fin_latency[id] <= fin_arrive[lead] + LAT_ANSWER + 3)
         $fatal(1, "the lookup behind the slow head left at t+%0d, before its returns could be told apart",
                fin_arrive[id] + fin_latency[id] - fin_arrive[lead]);
     end
@@ -1925,11 +1934,11 @@ module tb;
       log_returns = 1'b0;
       want.delete();
       want[2] = reserve_q(family) - count;
-      want[6] = count - positives;
+      want[LAT_ANSWER+2] = count - positives;
       what = $sformatf("lone lookup with %0d lengths, %0d positive, at most %0d on one positive port", count,
                        positives, most);
       expect_returns(what, fin_arrive[id], want);
-      expect_alone(id, positives == 0, positives == 0 ? 5 : 6 + most - 1, what);
+      expect_alone(id, positives == 0, positives == 0 ? LAT_ROB : LAT_PRB + most - 1, what);
     end
 
     // no query: the whole reservation two cycles after arrival
@@ -2159,9 +2168,9 @@ module tb;
     end
     upd_bf_wr_req <= 1'b0;
     drain("access in the first cycle after reset");
-    if (!fin_latency.exists(inject_id) || fin_latency[inject_id] != 6) begin
+    if (!fin_latency.exists(inject_id) || fin_latency[inject_id] != LAT_PRB) begin
       $error("lookup in the first cycle after reset: %s", fin_latency.exists(inject_id) ? $sformatf
-             ("%0d cycles, expected 6", fin_latency[inject_id]) : "no result");
+             ("%0d cycles, expected %0d", fin_latency[inject_id], LAT_PRB) : "no result");
       errors++;
     end
     compare_arrays("engine write in the first cycle after reset");
