@@ -328,13 +328,13 @@ lists is an error and fails the run.
        t_invariants hold at the end, so a failed insert must leave its
        counters as they were
 
-The tests that run at a small PROBE_POOL check intake against it: a lookup
-takes 16 or 48 probe-work credits at acceptance, and none of them can
-return before its index entry reaches the filter stage four cycles later,
-so the reservations of the lookups accepted in any four consecutive cycles
-must fit in the pool. While the pool is written under traffic, the larger
-of the old and new value applies until eight cycles after the write's
-response.
+The tests that run at a small PROBE_POOL check intake against it: a
+request is accepted only with 48 probe-work credits free, and a lookup holds
+all of its 16 or 48 until the credits of its unlisted lengths come back
+seven cycles after acceptance, so the reservations of the lookups accepted
+in the six cycles before an acceptance must leave 48 of the pool. While the
+pool is written under traffic, the larger of the old and new value applies
+until eight cycles after the write's response.
 
 A line marked ``random-start`` starts every register and RAM of ``jl_top``
 from random two-state values drawn from the line's seed. Where the reset

@@ -1,10 +1,10 @@
 // probe-work credits of the filter stage met by positive and negative answers, parity errors, pool writes and reset
 
-// A lookup takes its whole reservation (16 or 48) at acceptance, and none of
-// it can come back before its index entry reaches the filter stage four
-// cycles later, so the lookups accepted in any four consecutive cycles must
-// fit in the pool together.
-localparam int POOL_HOLD = 4;
+// A request is accepted only with 48 probe-work credits free, and a lookup
+// holds its whole reservation (16 or 48) until its unlisted lengths come
+// back seven cycles after acceptance, so the lookups accepted in the six
+// cycles before an acceptance leave at least 48 of the pool to it.
+localparam int POOL_HOLD = 7;
 localparam int POOL_MIN = 48;
 localparam int POOL_MAX = 512;
 
@@ -23,16 +23,17 @@ function automatic int pool_effective(int value);
 endfunction
 
 always @(posedge clk) begin
+  automatic bit accept = rst_n && s_lkp_tvalid && s_lkp_tready;
   automatic int held = 0;
   for (int i = POOL_HOLD - 1; i > 0; i--) pool_window[i] = pool_window[i-1];
-  pool_window[0] = (rst_n && s_lkp_tvalid && s_lkp_tready) ? (s_lkp_tdata[144] ? 48 : 16) : 0;
+  pool_window[0] = accept ? (s_lkp_tdata[144] ? 48 : 16) : 0;
   if (!rst_n) foreach (pool_window[i]) pool_window[i] = 0;
-  foreach (pool_window[i]) held += pool_window[i];
-  if (pool_watch && held > pool_peak) pool_peak = held;
-  if (pool_watch && held > pool_allowed) begin
+  for (int i = 1; i < POOL_HOLD; i++) held += pool_window[i];
+  if (pool_watch && accept && held + POOL_MIN > pool_peak) pool_peak = held + POOL_MIN;
+  if (pool_watch && accept && held + POOL_MIN > pool_allowed) begin
     pool_over++;
-    tb_fail($sformatf("cycle %0d: lookups accepted in %0d cycles reserve %0d probe-work credits, pool %0d", cycle,
-                      POOL_HOLD, held, pool_allowed));
+    tb_fail($sformatf("cycle %0d: lookup accepted with %0d probe-work credits reserved in the %0d cycles before, pool %0d",
+                      cycle, held, POOL_HOLD - 1, pool_allowed));
   end
 end
 

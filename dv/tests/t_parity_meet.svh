@@ -199,8 +199,8 @@ task automatic parity_credit();
   drain();
   repeat (20) @(posedge clk);
   parity_counts(4, 0, banks, words, "alternating stream, a word broken every 400 lookups");
-  $display("parity credit: %0d lookups at pool %0d, most reserved in %0d cycles %0d", lookups_accepted - first,
-           POOL_MIN, POOL_HOLD, pool_peak);
+  $display("parity credit: %0d lookups at pool %0d, most held at an acceptance, its 48 included, %0d", lookups_accepted - first,
+           POOL_MIN, pool_peak);
   pool_watch = 0;
   pool_set(POOL_MAX);
   csr_write(R_LKP_LIMIT, 24);

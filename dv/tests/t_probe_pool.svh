@@ -45,8 +45,8 @@ task automatic pool_in_flight(input int rounds);
   drain();
   pool_watch = 0;
   for (int j = from; j < sb.latency_hist.size(); j++) if (sb.latency_hist[j] > worst) worst = sb.latency_hist[j];
-  $display("probe pool written under traffic: %0d lookups, %0d writes, most reserved in %0d cycles %0d, worst latency %0d",
-           lookups_accepted - first, rounds * values.size(), POOL_HOLD, pool_peak, worst);
+  $display("probe pool written under traffic: %0d lookups, %0d writes, most held at an acceptance, its 48 included, %0d, worst latency %0d",
+           lookups_accepted - first, rounds * values.size(), pool_peak, worst);
 
   // every credit came back: at the smallest pool an IPv6 lookup needs all of them
   pool_set(POOL_MIN);

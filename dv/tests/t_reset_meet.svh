@@ -109,8 +109,8 @@ task automatic reset_stream(input int round);
   src_on = 0;
   src_fixed = 0;
   drain();
-  $display("reset meet: %0d lookups after reset at pool %0d, most reserved in %0d cycles %0d",
-           lookups_accepted - first, POOL_MIN, POOL_HOLD, pool_peak);
+  $display("reset meet: %0d lookups after reset at pool %0d, most held at an acceptance, its 48 included, %0d",
+           lookups_accepted - first, POOL_MIN, pool_peak);
   pool_watch = 0;
   pool_set(POOL_MAX);
   csr_write(R_LKP_LIMIT, 24);
