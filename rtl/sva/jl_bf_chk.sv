@@ -37,6 +37,7 @@ module jl_bf_chk #(
     input wire [BF_WORD_AW-1:0] upd_bf_wr_word,
     input wire [          63:0] upd_bf_wr_data,
     input wire                  bf_upd_wr_done,
+    input wire                  bf_wr_take,
     input wire                  bf_upd_perr_valid,
     input wire                  upd_bf_perr_ready,
     input wire [           4:0] bf_upd_perr_bank,
@@ -48,6 +49,9 @@ module jl_bf_chk #(
     input wire [         RA_AW-1:0] bf_pk_entry,
     input wire [               2:0] bf_pk_span,
     input wire [          32*5-1:0] bf_lane_count,
+    input wire [              31:0] bf_head_valid,
+    input wire [         32*63-1:0] bf_head_query,
+    input wire [          32*5-1:0] bf_head_bank,
     input wire [              63:0] bf_stg_valid,
     input wire [(64*(RA_AW+4))-1:0] bf_stg_tag,
     input wire [          32*3-1:0] bf_space,
@@ -150,6 +154,18 @@ module jl_bf_chk #(
   a_lane_rows :
   assert property (lane_ok == 32'hFFFF_FFFF)
   else $error("lane over its rows: %h", ~lane_ok);
+
+  // each lane's head bank register agrees with its head row
+  logic [31:0] head_bank_ok;
+  always_comb begin
+    for (int l = 0; l < 32; l++) begin
+      head_bank_ok[l] = !bf_head_valid[l] || (bf_head_bank[l*5+:5] == bf_head_query[l*63+:5]);
+    end
+  end
+
+  a_head_bank :
+  assert property (head_bank_ok == 32'hFFFF_FFFF)
+  else $error("head bank register differs from the head row: %h", ~head_bank_ok);
 
   // bank queues: room count, occupancy, staged queries and the freed entry
   // add up to the depth, and the queue never holds more than the depth
@@ -432,6 +448,24 @@ module jl_bf_chk #(
   else
     $error("lookup for slot %0d in the filter stage for over %0d cycles", order_q[0].slot, BOUND);
 
+  // An engine write is loaded into its copy once per request: never in the
+  // cycle after done, when the request may still be up, and not again
+  // before its done.
+  logic wr_taken_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_taken_q <= 1'b0;
+    else if (bf_wr_take) wr_taken_q <= 1'b1;
+    else if (bf_upd_wr_done) wr_taken_q <= 1'b0;
+  end
+
+  a_wr_one_load :
+  assert property (bf_wr_take |-> !wr_taken_q)
+  else $error("engine write loaded again before its done");
+
+  a_wr_guard :
+  assert property (bf_upd_wr_done |=> !bf_wr_take)
+  else $error("engine write loaded in the cycle after done");
+
   // engine handshakes
   a_wr_done_req :
   assert property (bf_upd_wr_done |-> upd_bf_wr_req)
@@ -621,6 +655,7 @@ bind jl_bf jl_bf_chk #(
     .upd_bf_wr_word      (upd_bf_wr_word),
     .upd_bf_wr_data      (upd_bf_wr_data),
     .bf_upd_wr_done      (bf_upd_wr_done),
+    .bf_wr_take          (bf_wr_take),
     .bf_upd_perr_valid   (bf_upd_perr_valid),
     .upd_bf_perr_ready   (upd_bf_perr_ready),
     .bf_upd_perr_bank    (bf_upd_perr_bank),
@@ -631,6 +666,9 @@ bind jl_bf jl_bf_chk #(
     .bf_pk_entry         (bf_pk_entry),
     .bf_pk_span          (bf_pk_span),
     .bf_lane_count       (bf_lane_count),
+    .bf_head_valid       (bf_head_valid),
+    .bf_head_query       (bf_head_query),
+    .bf_head_bank        (bf_head_bank),
     .bf_stg_valid        (bf_stg_valid),
     .bf_stg_tag          (bf_stg_tag),
     .bf_space            (bf_space),
