@@ -110,6 +110,7 @@ module jl_bf #(
   localparam [1:0] WR_IDLE = 2'd0;
   localparam [1:0] WR_WRITE = 2'd1;
   localparam [1:0] WR_HOLD = 2'd2;
+  localparam [1:0] WR_GUARD = 2'd3;
   localparam WAIT_W = 5;
   localparam [WAIT_W-1:0] WAIT_LIMIT = JL_HOLD_WAIT;
 
@@ -128,7 +129,10 @@ module jl_bf #(
   wire                          bf_pk_follow;
   wire    [       JL_NLONG-1:0] bf_pk_queried;
   wire    [          CTX_W-1:0] bf_pk_ctx;
+  // the positive-length stages count the groups from the mask themselves
+  /* verilator lint_off UNUSEDSIGNAL */
   wire    [        ABOVE_W-1:0] bf_pk_group_above;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [                6:0] bf_pk_pcredit;
   wire    [                5:0] bf_pk_qcredit;
   wire    [                1:0] bf_pk_ecredit;
@@ -154,7 +158,7 @@ module jl_bf #(
       .in_short_nh     (idx_bf_short_nh),
       .pk_valid_q      (bf_pk_valid),
       .pk_query_valid_q(bf_pk_query_valid),
-      .pk_query_q      (bf_pk_query),
+      .pk_query        (bf_pk_query),
       .pk_wpos_q       (bf_pk_wpos),
       .pk_entry_q      (bf_pk_entry),
       .pk_span_q       (bf_pk_span),
@@ -169,14 +173,15 @@ module jl_bf #(
   );
 
   // lanes
-  wire [        LANES-1:0] bf_head_valid;
-  wire [LANES*QUERY_W-1:0] bf_head_query;
-  wire [        LANES-1:0] bf_head_pop;
-  wire [              4:0] bf_oldest_lane;
-  wire [              8:0] bf_lane_qcredit;
+  wire [             LANES-1:0] bf_head_valid;
+  wire [     LANES*QUERY_W-1:0] bf_head_query;
+  wire [LANES*JL_BF_BANK_W-1:0] bf_head_bank;
+  wire [             LANES-1:0] bf_head_pop;
+  wire [                   4:0] bf_oldest_lane;
+  wire [                   8:0] bf_lane_qcredit;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LANES*COUNT_W-1:0] bf_lane_count;
+  wire [     LANES*COUNT_W-1:0] bf_lane_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jl_bf_lanes #(
@@ -191,6 +196,7 @@ module jl_bf #(
       .in_wpos      (bf_pk_wpos),
       .head_valid   (bf_head_valid),
       .head_query   (bf_head_query),
+      .head_bank    (bf_head_bank),
       .head_pop     (bf_head_pop),
       .oldest_lane_q(bf_oldest_lane),
       .qcredit_ret  (bf_lane_qcredit),
@@ -217,6 +223,7 @@ module jl_bf #(
       .rst_n      (rst_n),
       .head_valid (bf_head_valid),
       .head_query (bf_head_query),
+      .head_bank  (bf_head_bank),
       .oldest_lane(bf_oldest_lane),
       .head_pop   (bf_head_pop),
       .bank_freed (bf_freed),
@@ -227,19 +234,29 @@ module jl_bf #(
       .space      (bf_space)
   );
 
-  // engine init
+  // Engine init. The words are written through the write copies below,
+  // which hold the address of the next cycle and zero data, and every bank
+  // takes them at once, so that the RAM pins see only the copies.
   reg  [           1:0] bf_init_state_q;
   reg  [BF_WORD_AW-1:0] bf_init_addr_q;
-  wire                  bf_init_go;
+  reg                   bf_init_wr_q;
+  wire                  bf_init_start;
+  wire                  bf_init_load;
+  wire [BF_WORD_AW-1:0] bf_init_next;
 
-  assign bf_init_go = (bf_init_state_q == INIT_RUN);
+  assign bf_init_start = (bf_init_state_q == INIT_IDLE) && upd_bf_init_req;
+  assign bf_init_load = bf_init_start ||
+      ((bf_init_state_q == INIT_RUN) && (bf_init_addr_q != LAST_WORD));
+  assign bf_init_next = bf_init_start ? {BF_WORD_AW{1'b0}} : bf_init_addr_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bf_init_state_q  <= INIT_IDLE;
       bf_init_addr_q   <= {BF_WORD_AW{1'b0}};
+      bf_init_wr_q     <= 1'b0;
       bf_upd_init_done <= 1'b0;
     end else begin
+      bf_init_wr_q     <= bf_init_load;
       bf_upd_init_done <= (bf_init_state_q == INIT_FLUSH);
       case (bf_init_state_q)
         INIT_IDLE: begin
@@ -261,43 +278,82 @@ module jl_bf #(
     end
   end
 
-  // engine word writes
-  reg  [            1:0] bf_wr_state_q;
-  reg  [     WAIT_W-1:0] bf_wr_wait_q;
-  wire                   bf_wr_active;
-  wire                   bf_wr_urgent;
-  wire [JL_BF_BANKS-1:0] bf_wr_claim;
+  // Engine word writes. A write is first loaded into the copy of its group
+  // of banks, so that each copy of the word and data drives only the RAMs of
+  // four banks. The other groups keep their copies, which also keeps the
+  // copies apart in synthesis. The request may still be up in the cycle
+  // after done, so that cycle takes no write.
+  localparam WR_GROUPS = JL_BF_BANKS >> JL_BF_WR_GROUP_AW;
+  localparam WR_GROUP_W = JL_BF_BANK_W - JL_BF_WR_GROUP_AW;
 
-  assign bf_wr_active = upd_bf_wr_req && (bf_wr_state_q == WR_IDLE) &&
+  reg  [                       1:0] bf_wr_state_q;
+  reg  [                WAIT_W-1:0] bf_wr_wait_q;
+  reg  [             WR_GROUPS-1:0] bf_wr_pend_q;
+  reg  [          JL_BF_BANK_W-1:0] bf_wr_bank_q;
+  reg  [  WR_GROUPS*BF_WORD_AW-1:0] bf_wr_word_q;
+  reg  [WR_GROUPS*JL_BF_WORD_W-1:0] bf_wr_data_q;
+  wire                              bf_wr_take;
+  wire                              bf_wr_urgent;
+  wire [           JL_BF_BANKS-1:0] bf_wr_claim;
+  wire                              bf_wr_claimed;
+
+  assign bf_wr_take = upd_bf_wr_req && (bf_wr_state_q == WR_IDLE) && (bf_wr_pend_q == {WR_GROUPS{1'b0}}) &&
       (bf_init_state_q == INIT_IDLE);
   assign bf_wr_urgent = (bf_wr_wait_q >= WAIT_LIMIT);
+  assign bf_wr_claimed = (bf_wr_claim != {JL_BF_BANKS{1'b0}}) && !bf_init_wr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bf_wr_state_q  <= WR_IDLE;
       bf_wr_wait_q   <= {WAIT_W{1'b0}};
+      bf_wr_pend_q   <= {WR_GROUPS{1'b0}};
       bf_upd_wr_done <= 1'b0;
     end else begin
       bf_upd_wr_done <= (bf_wr_state_q == WR_WRITE);
+      for (g = 0; g < WR_GROUPS; g = g + 1) begin
+        if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
+          bf_wr_pend_q[g] <= 1'b1;
+        end else if (bf_wr_claimed) begin
+          bf_wr_pend_q[g] <= 1'b0;
+        end
+      end
       case (bf_wr_state_q)
         WR_IDLE: begin
-          if (|bf_wr_claim) begin
+          if (bf_wr_claimed) begin
             bf_wr_state_q <= WR_WRITE;
             bf_wr_wait_q  <= {WAIT_W{1'b0}};
-          end else if (bf_wr_active && !bf_wr_urgent) begin
+          end else if ((bf_wr_pend_q != {WR_GROUPS{1'b0}}) && !bf_wr_urgent) begin
             bf_wr_wait_q <= bf_wr_wait_q + 1'b1;
           end
         end
         WR_WRITE: bf_wr_state_q <= WR_HOLD;
-        // the request is still up in the done cycle, so skip that cycle
+        WR_HOLD:  bf_wr_state_q <= WR_GUARD;
+        WR_GUARD: bf_wr_state_q <= WR_IDLE;
         default:  bf_wr_state_q <= WR_IDLE;
       endcase
+    end
+  end
+
+  // write copies, read only while pending
+  always @(posedge clk) begin
+    if (bf_wr_take) begin
+      bf_wr_bank_q <= upd_bf_wr_bank;
+    end
+    for (g = 0; g < WR_GROUPS; g = g + 1) begin
+      if (bf_init_load) begin
+        bf_wr_word_q[g*BF_WORD_AW+:BF_WORD_AW] <= bf_init_next;
+        bf_wr_data_q[g*JL_BF_WORD_W+:JL_BF_WORD_W] <= {JL_BF_WORD_W{1'b0}};
+      end else if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
+        bf_wr_word_q[g*BF_WORD_AW+:BF_WORD_AW] <= upd_bf_wr_word;
+        bf_wr_data_q[g*JL_BF_WORD_W+:JL_BF_WORD_W] <= upd_bf_wr_data;
+      end
     end
   end
 
   // banks
   wire [                  NANS-1:0] bf_ans_valid;
   wire [                  NANS-1:0] bf_ans_pos;
+  wire [                  NANS-1:0] bf_ans_take;
   wire [            NANS*TAG_W-1:0] bf_ans_tag;
   wire [           JL_BF_BANKS-1:0] bf_perr;
   wire [JL_BF_BANKS*BF_WORD_AW-1:0] bf_perr_word;
@@ -321,32 +377,33 @@ module jl_bf #(
           .TAG_W     (TAG_W),
           .DEPTH     (QDEPTH)
       ) u_queue (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid   (bf_stg_valid[gb*2+:2]),
-          .in_word    (bf_stg_word[gb*2*BF_WORD_AW+:2*BF_WORD_AW]),
-          .in_bits    (bf_stg_bits[gb*2*BITS_W+:2*BITS_W]),
-          .in_tag     (bf_stg_tag[gb*2*TAG_W+:2*TAG_W]),
-          .wr_req     (bf_wr_active && (upd_bf_wr_bank == gb)),
-          .wr_urgent  (bf_wr_urgent),
-          .wr_word    (upd_bf_wr_word),
-          .wr_data    (upd_bf_wr_data),
-          .wr_claim   (bf_wr_claim[gb]),
-          .init_go    (bf_init_go),
-          .init_addr  (bf_init_addr_q),
-          .ram_en     (ram_en),
-          .ram_we     (ram_we),
-          .ram_addr   (ram_addr),
-          .ram_wdata  (ram_wdata),
-          .ram_rdata  (ram_rdata),
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(bf_stg_valid[gb*2+:2]),
+          .in_word(bf_stg_word[gb*2*BF_WORD_AW+:2*BF_WORD_AW]),
+          .in_bits(bf_stg_bits[gb*2*BITS_W+:2*BITS_W]),
+          .in_tag(bf_stg_tag[gb*2*TAG_W+:2*TAG_W]),
+          .wr_req(bf_init_wr_q || (bf_wr_pend_q[gb>>JL_BF_WR_GROUP_AW] && (bf_wr_bank_q == gb))),
+          .wr_urgent(bf_wr_urgent || bf_init_wr_q),
+          .wr_word(bf_wr_word_q[(gb>>JL_BF_WR_GROUP_AW)*BF_WORD_AW+:BF_WORD_AW]),
+          .wr_data(bf_wr_data_q[(gb>>JL_BF_WR_GROUP_AW)*JL_BF_WORD_W+:JL_BF_WORD_W]),
+          .wr_claim(bf_wr_claim[gb]),
+          .init_go(1'b0),
+          .init_addr({BF_WORD_AW{1'b0}}),
+          .ram_en(ram_en),
+          .ram_we(ram_we),
+          .ram_addr(ram_addr),
+          .ram_wdata(ram_wdata),
+          .ram_rdata(ram_rdata),
           .ans_valid_q(bf_ans_valid[gb]),
-          .ans_pos_q  (bf_ans_pos[gb]),
-          .ans_tag_q  (bf_ans_tag[gb*TAG_W+:TAG_W]),
-          .freed_q    (bf_freed[gb]),
-          .perr_q     (bf_perr[gb]),
+          .ans_pos_q(bf_ans_pos[gb]),
+          .ans_tag_q(bf_ans_tag[gb*TAG_W+:TAG_W]),
+          .ans_take(bf_ans_take[gb]),
+          .freed_q(bf_freed[gb]),
+          .perr_q(bf_perr[gb]),
           .perr_word_q(bf_perr_word[gb*BF_WORD_AW+:BF_WORD_AW]),
-          .occupied   (bf_occupied[gb*QDEPTH+:QDEPTH]),
-          .read_state (bf_read_state[gb*QDEPTH+:QDEPTH])
+          .occupied(bf_occupied[gb*QDEPTH+:QDEPTH]),
+          .read_state(bf_read_state[gb*QDEPTH+:QDEPTH])
       );
 
       jl_ram_sp #(
@@ -366,13 +423,14 @@ module jl_bf #(
   endgenerate
 
   // reassembly
-  wire [            6:0] bf_rel_credit;
-  wire [            3:0] bf_rel_ecredit;
+  wire [           6:0] bf_rel_credit;
+  wire [           5:0] bf_neg_credit;
+  wire [           3:0] bf_rel_ecredit;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        RA_AW:0] bf_ra_occupancy;
-  wire [RA_DEPTH*16-1:0] bf_ra_pending;
-  wire                   bf_ra_pair;
+  wire [       RA_AW:0] bf_ra_occupancy;
+  wire [RA_DEPTH*5-1:0] bf_ra_open;
+  wire                  bf_ra_pair;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jl_bf_reasm #(
@@ -386,11 +444,11 @@ module jl_bf #(
       .alloc_total       (bf_pk_total),
       .alloc_follow      (bf_pk_follow),
       .alloc_queried     (bf_pk_queried),
-      .alloc_group_above (bf_pk_group_above),
       .alloc_ctx         (bf_pk_ctx),
       .ans_valid         (bf_ans_valid),
       .ans_pos           (bf_ans_pos),
       .ans_tag           (bf_ans_tag),
+      .ans_take          (bf_ans_take),
       .prb0_valid_q      (bf_prb0_valid),
       .prb0_slot_q       (bf_prb0_slot),
       .prb0_family_q     (bf_prb0_family),
@@ -418,11 +476,12 @@ module jl_bf #(
       .rob1_nh_q         (bf_rob1_nh),
       .rob1_len_q        (bf_rob1_len),
       .credit_ret        (bf_rel_credit),
+      .neg_credit_q      (bf_neg_credit),
       .ecredit_ret       (bf_rel_ecredit),
       .stat_positives_q  (bf_stat_positives),
       .occupancy         (bf_ra_occupancy),
       .pair              (bf_ra_pair),
-      .pending           (bf_ra_pending)
+      .open_count        (bf_ra_open)
   );
 
   always @* begin
@@ -430,11 +489,12 @@ module jl_bf #(
   end
 
   // Credit returns, registered once. The query and entry surpluses of the
-  // arriving lookup, the lanes' return and the release returns are summed
-  // in the cycle they are known, because every register on the credit loop
-  // holds each reservation a cycle longer. Two releases and an arrival can
-  // return up to 144 probe-work credits, more than the port carries, so the
-  // excess waits in a carry that can hold the whole pool.
+  // arriving lookup, the lanes' return, the release returns and the count of
+  // the last cycle's negative answers are summed in the cycle they are
+  // known, because every register on the credit loop holds each reservation
+  // a cycle longer. One cycle can return up to 176 probe-work credits, more
+  // than the port carries, so the excess waits in a carry that can hold the
+  // whole pool.
   localparam CARRY_W = 10;
   localparam [CARRY_W-1:0] PRET_MAX = 10'd127;
 
@@ -442,7 +502,8 @@ module jl_bf #(
   wire [CARRY_W-1:0] bf_pcredit_sum;
   wire               bf_pcredit_over;
 
-  assign bf_pcredit_sum  = {3'b000, bf_pk_pcredit} + {3'b000, bf_rel_credit} + bf_pcredit_carry_q;
+  assign bf_pcredit_sum = {3'b000, bf_pk_pcredit} + {3'b000, bf_rel_credit} +
+      {4'b0000, bf_neg_credit} + bf_pcredit_carry_q;
   assign bf_pcredit_over = (bf_pcredit_sum > PRET_MAX);
 
   always @(posedge clk or negedge rst_n) begin
