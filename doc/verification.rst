@@ -105,7 +105,13 @@ lists is an error and fails the run.
        answers a cycle from an empty stage, and pass at least two a cycle.
        An engine write to an idle bank must raise done in a+3 for a request
        that rises in a, the RAM must hold the word at every done, and a
-       write requested during initialisation waits for it to end
+       write requested during initialisation waits for it to end. A request
+       held up for the cycle after its done, with its bank busy, must give
+       one RAM write and one done, and the next request must be written. A
+       lookup whose last answer is a positive one taken at once by an idle
+       positive port must carry it, as must its follower, and a 20-query
+       lookup behind a lookup without a query that left an empty ring at
+       once must leave only with all of its answers
    * - unit/prb
      - longest-first probing against a model, duplicate copies during moves,
        double-bit errors, engine preemption, credit returns

@@ -240,6 +240,8 @@ module tb;
       always @(ev_load_one) begin
         if (bd_bank == gb) dut.g_bank[gb].u_ram.g_model.mem[bd_word] = model[gb][bd_word];
       end
+      always @(posedge clk) if (rst_n && dut.g_bank[gb].u_ram.en && dut.g_bank[gb].u_ram.we) bank_writes[gb]++;
+
       // done means the RAM holds the new word
       always @(posedge clk) begin
         if (rst_n && bf_upd_wr_done && upd_bf_wr_req && upd_bf_wr_bank == gb &&
@@ -1243,6 +1245,7 @@ module tb;
 
   // engine port
   int wr_done_count;
+  int bank_writes[NB];
   int init_done_count;
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1957,6 +1960,60 @@ module tb;
       want[2] = reserve_q(lk.family);
       expect_returns($sformatf("lone IPv%0d lookup without a query", lk.family ? 6 : 4), fin_arrive[id], want);
     end
+    // An IPv4 lookup whose last answer is a positive one, taken by an idle
+    // positive port in the cycle it is in its answer register, with a
+    // follower behind it: both must carry the positive length.
+    for (int round = 0; round < 4; round++) begin
+      lk = blank_lookup(1'b0);
+      lk = with_query(lk, 7, (3 + 8 * round) % NB, $urandom_range(WORDS - 1), 0);
+      lk = with_query(lk, 3, (9 + 8 * round) % NB, $urandom_range(WORDS - 1), 1);
+      p_ret_at.delete();
+      log_returns = 1'b1;
+      lead = send(lk);
+      id = send(lk);
+      drain("last answer positive, follower behind");
+      log_returns = 1'b0;
+      want.delete();
+      want[2] = 14;
+      want[3] = 14;
+      want[LAT_ANSWER+2] = 2;
+      what = "IPv4 lookup whose last answer is positive, with a follower";
+      expect_returns(what, fin_arrive[lead], want);
+      expect_alone(lead, 0, LAT_PRB, what);
+      if (!fin_pos.exists(id) || fin_pos[lead] != 48'h8 || fin_pos[id] != 48'h8) begin
+        $error("%s: positives %h and %h, expected length 20 in both", what, fin_pos[lead],
+               fin_pos.exists(id) ? fin_pos[id] : '0);
+        errors++;
+      end
+    end
+
+    // The ring drained, one lookup without a query that leaves at once,
+    // then an IPv6 lookup of 20 queries with five words in one bank, whose
+    // answers come over five cycles. It must leave only with all of them,
+    // with its positives at their own lengths.
+    for (int round = 0; round < 6; round++) begin
+      automatic lookup_t z = blank_lookup(1'b1);
+      shuffle_banks(banks);
+      lk = blank_lookup(1'b1);
+      for (int k = 0; k < 20; k++) begin
+        automatic int b = (k < 5) ? banks[0] : banks[k-4];
+        automatic int w = (k < 5) ? 200 * k + round : $urandom_range(WORDS - 1);
+        lk = with_query(lk, 2 * k + (round % 3), b, w, (k == 2 || k == 11 || k == 19) ? 1 : 0);
+      end
+      if (round >= 3) void'(send(z));
+      lead = send(z);
+      if (round % 2 != 0) wait_cycles(1 + round / 2);
+      id = send(lk);
+      drain("a lookup without a query ahead of a split lookup");
+      what = $sformatf("20-query lookup behind a lookup without a query, round %0d", round);
+      expect_alone(lead, 1, LAT_NONE, {what, ", the lookup without a query"});
+      expect_alone(id, 0, LAT_PRB + 4, what);
+      if (!fin_pos.exists(id) || fin_pos[id] != model_lookup(lk).pos) begin
+        $error("%s: positives %h, expected %h", what, fin_pos.exists(id) ? fin_pos[id] : '0,
+               model_lookup(lk).pos);
+        errors++;
+      end
+    end
     lone_done = 1;
   endtask
 
@@ -2034,6 +2091,73 @@ module tb;
     end
     if (longest > max_wait) max_wait = longest;
     busy_write_done = 1;
+  endtask
+
+  // A write request still up in the cycle after its done is not taken
+  // again, and the next request is written, with a bank busy reading for
+  // lookups.
+  int held_done;
+  task automatic held_request_checks();
+    lookup_t lk;
+    int b = $urandom_range(NB - 1);
+    int words[2];
+    logic [63:0] data[2];
+    int writes0;
+    int done0;
+    int n;
+    for (int k = 0; k < 2; k++) begin
+      words[k] = 500 + 700 * k + $urandom_range(99);
+      data[k] = {$urandom, $urandom};
+    end
+    for (int r = 0; r < 4; r++) begin
+      for (int i = 0; i < 200; i++) begin
+        lk = blank_lookup(1'b1);
+        for (int q = 0; q < 6; q++) lk = with_query(lk, 8 * q + 1, b, 2000 + 10 * i + q, -1);
+        void'(send(lk));
+      end
+      wait_cycles(30);
+      writes0 = bank_writes[b];
+      done0 = wr_done_count;
+      @(posedge clk);
+      upd_bf_wr_req  <= 1'b1;
+      upd_bf_wr_bank <= 5'(b);
+      upd_bf_wr_word <= AW'(words[0]);
+      upd_bf_wr_data <= data[0];
+      n = 0;
+      do begin
+        @(posedge clk);
+        n++;
+        if (n > 200) $fatal(1, "held request case: first write never done");
+      end while (!bf_upd_wr_done);
+      // the request stays up for the cycle after done, drops for one cycle
+      // and rises again for another word
+      @(posedge clk);
+      upd_bf_wr_req <= 1'b0;
+      @(posedge clk);
+      upd_bf_wr_req  <= 1'b1;
+      upd_bf_wr_word <= AW'(words[1]);
+      upd_bf_wr_data <= data[1];
+      n = 0;
+      do begin
+        @(posedge clk);
+        n++;
+        if (n > 200) $fatal(1, "held request case: second write never done");
+      end while (!bf_upd_wr_done);
+      upd_bf_wr_req <= 1'b0;
+      for (int k = 0; k < 2; k++) model[b][words[k]] = with_parity(data[k]);
+      wait_cycles(40);
+      if (bank_writes[b] - writes0 != 2 || wr_done_count - done0 != 2) begin
+        $error("a request held a cycle after done, then another: %0d RAM writes and %0d done pulses, expected 2 and 2",
+               bank_writes[b] - writes0, wr_done_count - done0);
+        errors++;
+      end
+      if (directed_q.size() == 0) $fatal(1, "held request case ran out of lookups");
+      drain("a write request held a cycle after done");
+      compare_arrays("a write request held a cycle after done");
+      data[0] = {$urandom, $urandom};
+      data[1] = {$urandom, $urandom};
+    end
+    held_done = 1;
   endtask
 
   // Parity errors and engine writes while lookups' queries are split over
@@ -2524,6 +2648,7 @@ module tb;
 
     parity_split_checks(max_wait);
     busy_bank_write_checks(max_wait);
+    held_request_checks();
 
     // Every bad word that was read reaches the engine. A report that found its
     // bank's pending word taken comes back when the word is read again, so we
@@ -2592,7 +2717,7 @@ module tb;
              multi_bank_checks, drop_sum);
     if (blocked_checks != 1 || multi_bank_checks != 8 || follower_count == 0 || latency_done != 1 ||
         full_queue_done != 1 || fill_done != 1 || identical_done != 1 || follower_span_done != 18 ||
-        split_done != 1 || parity_split_done != 1 || reset_done != 1 || busy_write_done != 1 || lone_done != 1 ||
+        split_done != 1 || parity_split_done != 1 || reset_done != 1 || busy_write_done != 1 || lone_done != 1 || held_done != 1 ||
         drained_checks < 30) begin
       $error("a directed check did not run");
       errors++;
