@@ -405,8 +405,12 @@ either order.
      - RW
      - 512
      - bits 10:0; probe-work credits. A write of a value above 512 stores
-       512, and values below 48 act as 48. Change it only while LOOKUP_EN
-       is 0 and no lookup is in flight
+       512, and values below 48 act as 48. A write may come at any time
+       and applies to intake from the second cycle after it is performed.
+       A pool written below the credits held by lookups in flight holds
+       intake until enough of them have come back. The 1,024-cycle bound
+       is stated for a pool that has not changed since the oldest lookup
+       in flight was accepted
    * - 0x02C
      - FCNT_BASE
      - RW

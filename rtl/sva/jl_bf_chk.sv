@@ -604,8 +604,11 @@ module jl_bf_chk #(
   assert property (bf_upd_wr_done |=> !bf_upd_wr_done)
   else $error("write done longer than one cycle");
 
+  // the request may still be up in the cycle after done, which starts nothing
   a_wr_stable :
-  assert property (upd_bf_wr_req && !bf_upd_wr_done |=> upd_bf_wr_req && $stable(
+  assert property (upd_bf_wr_req && !bf_upd_wr_done && !$past(
+      bf_upd_wr_done
+  ) |=> upd_bf_wr_req && $stable(
       upd_bf_wr_bank
   ) && $stable(
       upd_bf_wr_word

@@ -107,14 +107,23 @@ module jl_req_chk (
   a_pcredit_no_underflow :
   assert property ({1'b0, req_outstanding_q} + {1'b0, req_reserve} >= {4'd0, req_ret_q});
 
-  // the pool may only change while nothing is in flight, so the bound holds across a stable pool
+  // A pool written below the credits out holds intake until enough return,
+  // so the limit is checked once the outstanding count is back under it.
+  wire [11:0] chk_pool_eff = ({1'b0, csr_probe_pool} < POOL_MIN) ? POOL_MIN : {1'b0, csr_probe_pool};
+  logic chk_pool_over_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_pool_over_q <= 1'b0;
+    else if (!$stable(csr_probe_pool)) chk_pool_over_q <= 1'b1;
+    else if (req_outstanding_q <= chk_pool_eff) chk_pool_over_q <= 1'b0;
+  end
+
   a_pcredit_limit :
   assert property ($stable(
       csr_probe_pool
   ) && $past(
       $stable(csr_probe_pool)
-  ) |-> req_outstanding_q <=
-      (({1'b0, csr_probe_pool} < POOL_MIN) ? POOL_MIN : {1'b0, csr_probe_pool}));
+  ) && !chk_pool_over_q |-> req_outstanding_q <= chk_pool_eff);
 
   // held cycles are spaced by the write share, counted here on their own
   logic [8:0] chk_since_q;
