@@ -20,8 +20,8 @@ module tb;
   // unloaded latencies from idx_bf_valid: to a probe port, to jl_rob after
   // negative answers, and without a query; the answers of a lone lookup are
   // in their answer registers two cycles before it reaches a probe port
-  localparam LAT_PRB = 7;
-  localparam LAT_ROB = 6;
+  localparam LAT_PRB = 6;
+  localparam LAT_ROB = 5;
   localparam LAT_NONE = 2;
   localparam LAT_ANSWER = LAT_PRB - 2;
   localparam LAT_READ = LAT_PRB - 4;
