@@ -56,9 +56,9 @@ Lookup path
 
 A request is accepted when lookups are enabled, fewer than ``LKP_LIMIT``
 lookups are in flight (accepted and not yet answered, at most the 128
-reorder slots), the filter stage has query and entry credits, the
-probe-work pool holds the family's candidate count (16 or 48) and the cycle
-is not held for the engine. The slot is the request's sequence number
+reorder slots), the filter stage has query and entry credits, at
+least 48 probe-work credits are free whatever the family, and the cycle is
+not held for the engine. The slot is the request's sequence number
 modulo 128, and the tag and family are written into ``jl_rob`` at
 acceptance, so neither travels down the pipe.
 
@@ -195,10 +195,12 @@ most the sum below, with P for ``PROBE_POOL``.
        reassembly, four a cycle
      - (P - 48) / 4
      - 116
-   * - X's own answers, up to eight in its busiest bank, each waiting at
-       most eight cycles for its positive port
-     - 64
-     - 64
+   * - X's own answers, at most six in one bank (two of lengths 21 to 64,
+       see "Bank choice", and the four lengths 17 to 20), each waiting at
+       most 32 cycles for a positive port when every bank holds a positive
+       answer
+     - 192
+     - 192
    * - older probes, one a cycle, with the engine's cycles among them
      - (P - 48) x 17 / 16
      - 493
@@ -213,33 +215,50 @@ most the sum below, with P for ``PROBE_POOL``.
      - 3
      - 3
    * - total
-     - 414 + (P - 48) x 21 / 16
-     - 1,023
+     - 542 + (P - 48) x 21 / 16
+     - 1,151
 
 The terms add work that in fact overlaps (older lookups probe while later
 ones pass the filter stage), so the sum is well above what a run gives:
-``t_eq4_bound`` 205 (``make perf``) measured 772 cycles for IPv6 at 512,
-with the old accounting. Two terms rest on the hash: the positive answers
-spread over the four ports, and X's 48 queries put no more than eight in
-one of the 32 banks, which about one such lookup in 2,000 exceeds. The
-others hold whatever the hash. The largest pool that the sum allows is 512
-(1,023 cycles), so ``PROBE_POOL`` keeps its default and clamp of 512.
+``t_eq4_bound`` 205 (``make perf``) measured 772 cycles for IPv6 at 512
+with the old accounting, and ``t_eq4_bound`` 45 (``make test``), a stream
+of one address positive at every length with ``LKP_LIMIT`` at 128,
+measured 785 cycles at the reduced table size. At a pool of 512 the sum
+is 1,151 cycles, over the bound. Taken as a serial sum it would allow a
+pool of about 415, and the cases below lower that further.
 
-The argument has two gaps, where younger work can get ahead of X without
-holding any of the credits counted above. In ``jl_prb`` the request
-register takes a retry ahead of the spare and the hash stage, whatever
-their ages. When X's retry finds the register held by another lookup's
-ungranted request, X goes back through the pick, and the lookups already
-past it (in the request, read and decision stages and the spare and key
-registers, at most five) keep their retry priority until they end or go
-back themselves, and some of them can be younger than X. In ``jl_bf`` the
-positive ports take their banks round-robin, so a younger lookup's positive
-answer can be taken ahead of an older one. The second is inside the 64
-cycles for X's own answers, but not for the older answers ahead of it, and
-the first is not covered at all. Both take bank conflicts or positive
-answers in particular cycles, and neither has shown in a run. A retry that
-gives way to an older lookup of its lane waiting in the pick, and positive
-ports that take the oldest waiting answer, would close them.
+The sum is not a proof in any case, because younger work can get ahead of
+X without holding any of the credits counted above, and because some
+terms are short. These cases are known:
+
+* In ``jl_prb`` the request register takes a retry ahead of the spare and
+  the hash stage, whatever their ages. When X's retry finds the register
+  held by another lookup's ungranted request, X goes back through the pick,
+  and the lookups already past it (at most five) keep their retry priority
+  until they end or go back themselves. Some of them can be younger than X.
+* The positive ports of reassembly take answers in the order of a turning
+  start bank, not by age, so a younger lookup's positive answer can be
+  taken ahead of an older one.
+* The issue stage orders the lane heads from the lane of the oldest query
+  upward, not by age, so a younger query in a lane that drained early can
+  reach a bank ahead of an older query in a lane that waited.
+* With the bank choice every query of one /16 and length goes to one bank.
+  With ``LKP_LIMIT`` at 128, 127 older lookups of X's /16 that query two of
+  X's lengths each keep 254 queries in X's banks while holding only 254
+  credits, which costs X about 270 cycles in the filter stage where the
+  table counts 116, and the same credits can then delay X again as probes.
+  A serial sum with this term holds the bound only up to a pool of about
+  364.
+* The engine can take one of X's banks ahead of both lanes every 17 cycles
+  while X probes, about 19 times rather than 3, and a probe that reads a
+  corrected entry takes one more cycle, up to 48 for X.
+
+None of these has shown in a run. Age order at the positive ports, the
+issue stage and the retry, and a filter-stage term argued with the overlap
+of the two phases, would close them. We keep the pool at 512, because the
+cycle model loses rate at smaller pools (0.9916 lookups a cycle at 448 on
+the public-shaped table with the bank choice), and list the gap as a known
+issue.
 
 Lookups in flight
 ~~~~~~~~~~~~~~~~~

@@ -491,7 +491,8 @@ the written bits 4:0, and the window reads back the fixed values.
 SEED_ROW values 72 to 127 select no row: the data registers read 0 and a
 commit is ignored with OKAY.
 Changing a seed makes the table contents undefined until the next
-initialisation.
+initialisation, and the answers of lookups still in flight at the commit
+are undefined as well.
 
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
