@@ -498,3 +498,215 @@ row R16. The rule that replaced it is in design.rst, "Port budgets".
        of a path through a unit have pairs of their own.
      - ``make pnr`` of every unit with the new constraints, and the slack
        of the paths between units in the full-size ``make synth``
+
+Review of the filter stage closure
+----------------------------------
+
+Rows R17 to R19 come from the review of the plan to return probe-work
+credits at the filter stage's release, which was dropped for the scheme
+below. The revision that followed (a query's credit returned when its
+answer is negative, reassembly by counts with four positive ports, lane
+halves, issue room from registers, engine write copies) was written into
+design.rst and read by a reviewer who had no part in it and saw only the
+requirements and that design (rows V1 to V13). The choice of the filter
+bank from the family, the /16 and the length, and the revised bound of the
+probe-work pool, were then read by a second reviewer under the same rules,
+who also saw interface.rst (rows W1 to W9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R17
+     - With credits taken at release, a stream of one address positive at
+       all 48 IPv6 lengths gives a leader and about 61 followers of one
+       ring entry each, each released only after 48 credits return, and
+       the last finishes after about 1,590 cycles. No pool size fixes it.
+     - high
+     - Credits stay taken at intake and cover every admitted lookup,
+       followers included. The surplus returns two cycles after arrival,
+       a negative answer returns its credit when it arrives, and a follower
+       holds its leader's queried count until its release.
+     - t_eq4_bound 45 (``make test``, 785 cycles at worst); t_eq4_bound
+       205 (``make perf``)
+   * - R18
+     - A credit count of the head's positives added to the release cycle
+       lands on reassembly paths that already miss the clock.
+     - medium
+     - The count of a cycle's negative answers is registered before it is
+       added to ``bf_req_pcredit_ret``, and nothing is counted at release
+       but a follower's return.
+     - dv/unit/bf (returns checked cycle by cycle); ``make synth``
+   * - R19
+     - The run at 0.9285 refused 7.15% of cycles, 5% of them for
+       probe-work credits. The rest, at LKP_LIMIT, stays, so the credit
+       change alone cannot reach 0.99 on the public-shaped table.
+     - medium
+     - A cycle model of the lookup path, calibrated on that run, gave
+       0.9335 with the new credits at LKP_LIMIT 24, and no limit that
+       keeps the median at 24 reaches 0.99. With a lookup's queries in
+       distinct banks it gave 0.9955. The filter bank is now chosen from
+       the family, the /16 and the length ("Bank choice"), and LKP_LIMIT
+       stays at 24.
+     - t_perf_lookup 207 and t_perf_update 208 (``make perf``), refusals
+       printed by cause
+   * - V1
+     - A positive answer taken by an idle port in the cycle that completes
+       its lookup: the count reaches zero in that cycle, but the stored
+       positive bits do not hold it yet, so the lookup leaves without that
+       length, answers with a shorter route, and one credit is lost.
+     - critical
+     - The positive bits selected for release include the writes of the
+       cycle's four positive ports.
+     - dv/unit/bf (last positive answer taken at once, with a follower
+       behind)
+   * - V2
+     - A lookup with no query bypasses an empty ring and takes an entry,
+       but the head entry pointer stays behind, so the next lookup is
+       judged on the wrong entries and leaves early with shifted ranks.
+     - critical
+     - A bypassed lookup advances the head pointer by its entry, as the
+       allocation does.
+     - dv/unit/bf (a 20-query lookup behind a bypassed one)
+   * - V3
+     - "Probe-work credits" under "Lookup path" still gave the return at
+       release beside the new return of negative answers, so a reader
+       would return the same credits twice.
+     - high
+     - The section was rewritten to the new rule, with one place for the
+       cycles ("Credits" of the filter stage).
+     - dv/unit/bf; the checker's cycle-by-cycle return check
+   * - V4
+     - Initialisation still drove the write data pins of every filter RAM
+       through one multiplexer, the path that missed the clock.
+     - high
+     - Initialisation writes go through the registered write copies, so
+       the RAM pins see registers only.
+     - t_reset; synthesis of jl_bf alone (+486 ps on that path)
+   * - V5
+     - An engine write request still up in the cycle after done was loaded
+       again, and a second write could be done while no request was up.
+     - medium
+     - No write is taken in the cycle after done, asserted in the checker.
+     - dv/unit/bf (request held one cycle after done)
+   * - V6
+     - "Even and odd lookups" of the record stores could be read as slot
+       parity, which a bypassed lookup breaks.
+     - medium
+     - The stores take lookups alternately in the order they are stored,
+       and the head's slot is kept in a register.
+     - dv/unit/bf; checker of jl_bf
+   * - V7
+     - Positive ports do not take answers by age, so younger answers can
+       delay an older lookup by more than the bound counts.
+     - medium
+     - Not fixed. Listed among the gaps of the bound in design.rst and in
+       the known issues.
+     - t_eq4_bound 45 and 205 measure the bound
+   * - V8
+     - The completion path (positive pick, count per entry, zero test,
+       selects by the head pointer, next head pointer) is about 35 logic
+       levels.
+     - medium
+     - Ports picked from the first and last positive answer in a turning
+       order, which shortened the pick. The rest stands; the measured
+       slack is in the README.
+     - ``make synth``
+   * - V9
+     - The cell table did not close at 350,000 with the stated shares.
+     - medium
+     - The measured counts are given. The stage is over its cap, listed
+       in the known issues.
+     - ``make synth``
+   * - V10
+     - PROBE_POOL writes below 48 or below the credits out were
+       undefined.
+     - medium
+     - Values below 48 act as 48, the headroom is signed, and a write at
+       any time is specified in interface.rst.
+     - t_probe_pool 38 and 43
+   * - V11
+     - "A reset clears every pool" reads as no free credits.
+     - low
+     - Reset leaves every pool full, as the text now says.
+     - t_reset_meet 44 (a lookup in the first cycle after reset)
+   * - V12
+     - The follower return at release needs a popcount of the leader's
+       positives and the sum in one cycle.
+     - low
+     - Not changed; the slack of the path is measured by synthesis.
+     - ``make synth``
+   * - V13
+     - The cell table's total did not match its parts.
+     - low
+     - The table gives the new measured counts.
+     - none
+   * - W1
+     - "Reassembly" still returned credits at release for every lookup
+       beside the negative-answer returns, which returns some twice, and
+       gave 144 as the most a cycle.
+     - high
+     - Only a follower returns credits at release. Up to 176 can fall due
+       in one cycle, and the excess waits in the carry.
+     - dv/unit/bf (returns checked every cycle and per lookup)
+   * - W2
+     - With the bank choice, 127 older lookups of X's /16 that query two
+       of X's lengths keep 254 queries in X's banks while holding only
+       254 credits, which the bound's filter term does not count.
+     - medium
+     - Not fixed. The bound section lists it, with the pool that a serial
+       sum would allow, and the known issues list the gap.
+     - t_eq4_bound 45 and 205
+   * - W3
+     - The issue stage orders lane heads by lane from the oldest lane, not
+       by age, so a younger query can pass an older one at its bank.
+     - medium
+     - Not fixed; listed with the gaps of the bound.
+     - t_eq4_bound 45 and 205
+   * - W4
+     - A full table with one IPv4 /16 holding all 65,536 /32s puts about
+       80,000 routes into one bank, which about half of all lookups query,
+       estimated at up to 1.11 probes per matching lookup.
+     - high
+     - The bank bits of prefix bits 16 to 20 stay programmable, so one
+       /16 and length spreads over 32 banks for lengths of 21 or more.
+     - estimate in design.rst ("Sizing"); t_perf_lookup 207 on the
+       public-shaped table; no dense-/16 table has been run
+   * - W5
+     - A stream of one /16 with mask {32, 64} put both queries in one bank
+       (lengths 32 and 64 share their low five bits), 0.5 lookups a cycle.
+     - medium
+     - Length bits 5 and 6 give bank bits 16 and 5, so 32, 40, 44, 48, 56
+       and 64 go to different banks; the pairs that share a bank are
+       listed in "Bank choice".
+     - t_perf_lookup 207 (``make perf``)
+   * - W6
+     - The engine's forced bank takes and the fall-back cycle of corrected
+       entries are short in the bound.
+     - low
+     - Listed with the gaps of the bound.
+     - none
+   * - W7
+     - A seed commit with lookups still in flight changes their hash.
+     - low
+     - interface.rst states that their answers are undefined, as the table
+       is.
+     - none
+   * - W8
+     - "Lookup path" asked for the family's count of probe-work credits,
+       while intake needs 48 free.
+     - low
+     - Corrected.
+     - t_filter_credit 41
+   * - W9
+     - The headroom with credits out after a lowered pool was not
+       specified.
+     - low
+     - The headroom is signed and a lowered pool holds intake until
+       enough credits return.
+     - t_probe_pool 43
