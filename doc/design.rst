@@ -1015,29 +1015,15 @@ two places and 40 down by 22, so they take ranks 0, 1 and 2. The turn by
 32 to 47 as the second queries. It is controlled by a register, so only its
 mux depth follows the compaction.
 
-The work is split over two cycles at the group gaps, which are the deepest
-sums of the mask. The pack register takes, at the end of cycle t, the 48
-hashes after the step within their groups (in group order, 53 bits each),
-the six group counts and group gaps, ``w mod 32``, the lanes that take a
-query, and the lookup's record for reassembly: context (slot, family,
-prefix, short match, uncorrectable: 99 bits), queried mask (48), follower
-bit, first entry, span, ``k`` and the six group counts of the queried mask.
-The lanes that take a query follow from ``k`` and ``w`` alone: lane ``l``
-takes a first query when ``(l - w) mod 32 < k`` and a second one when
-``(l - w) mod 32 + 32 < k``. In cycle t+1 the group step and the turn run
-from the pack register, the tags are formed from ``w`` and the first entry,
-and the lanes write the queries at the end of that cycle. Reassembly
-allocates the record from the pack register in cycle t+1. Also in cycle t,
-``w`` advances by ``k`` and the entry pointer by the span, both from
-registers.
-
-With the compaction and the turn in the cycle of the input ports, the path
-from ``idx_bf_mask`` took about 1,730 ps of logic against the 1,237 ps that
-the port budget leaves, and no arrangement of the same steps came close,
-because the group gaps alone take about 780 ps and each of the six later
-stages drives a select into 53 or more bits. The split costs a lookup with
-queries one cycle, and a lookup with no query none, because its record is
-allocated in the same cycle as before.
+The pack register takes, at the end of cycle t, for every lane up to two
+queries (bank, word, bit positions, and the reassembly tag), and the
+lookup's record for reassembly: context (slot, family, prefix, short match,
+uncorrectable: 99 bits), queried mask (48), follower bit, first entry, span,
+``k`` and the six group counts of the queried mask. The register splits the
+path from the input ports through the counts, the compaction and the turn
+from the lane queues and reassembly, at a cycle of latency. Also in cycle
+t, ``w`` advances by ``k`` and the entry pointer by the span, both from
+registers, so the pack logic is the only deep path of the cycle.
 
 A query's tag is its reassembly entry and slot, 10 bits: rank ``r`` of a
 lookup whose first entry is ``e`` goes to entry ``e + r / 16``, slot
@@ -1086,12 +1072,11 @@ than it holds, while the count over all lanes stayed within the pool.
 Lanes
 ~~~~~
 
-Each lane takes up to two queries a cycle from the pack logic, in stream
-order, and offers its head to the issue stage. A lane offers only a query
-that it holds, so a query issues at the earliest in the cycle after the
-lane wrote it (t+2 for a lookup that arrived in cycle t). The lanes also
-compute the oldest position, from their head positions, registered, and
-the credit return from its advance.
+Each lane takes up to two queries a cycle from the pack register, in
+stream order, and offers its head to the issue stage. An empty lane offers
+its pack register query directly, so a query can issue in the cycle after
+it was packed. The lanes also compute the oldest position, from their head
+positions, registered, and the credit return from its advance.
 
 The row of a query follows from its stream position: position ``n`` is held
 in row ``(n / 32) mod BF_LANE_ROWS`` of lane ``n mod 32``, because every
@@ -1102,13 +1087,14 @@ odd half, and each lane swaps its pair once, by the parity of its write
 row, so that every row is loaded from one source only. This takes the
 two-way choice out of all 16 rows and leaves one in front of each half.
 
-The head row is selected by the one-hot read pointer alone, and the head
-is valid when the lane is not empty, so the issue stage starts from
-registers. Each lane also keeps the bank of its head row in a register of
-its own (five bits), loaded at the end of each cycle from the row that will
-be read next, or from the incoming query when that row is being written.
-The issue stage orders the heads by these registers, and the full head is
-needed only for the staging register.
+The head row is selected by the one-hot read pointer alone, and the
+lane's empty flag then picks between that row and the pack register, so
+the empty flag loads one two-way choice a bit rather than every row. Each
+lane also keeps the bank of its head row in a register of its own (five
+bits), loaded at the end of each cycle from the row that will be read next,
+or from the pack register when that row is being written. The issue stage
+orders the heads by these registers and the pack register's bank bits, and
+the full head is needed only for the staging register.
 
 Issue
 ~~~~~
@@ -1423,11 +1409,11 @@ six-entry queues, sixteen lane rows and 64 entries of sixteen slots.
 Latency
 ~~~~~~~
 
-An unloaded lookup takes 7 cycles from ``idx_bf_valid`` to
+An unloaded lookup takes 6 cycles from ``idx_bf_valid`` to
 ``bf_prb0_valid`` or ``bf_prb1_valid`` when no two of its queried words
 share a bank, and one more cycle for each further query in one bank. A
 lookup whose queries all test negative reaches ``bf_rob0_valid`` or
-``bf_rob1_valid`` in 6, and one with no query in 2.
+``bf_rob1_valid`` in 5, and one with no query in 2.
 
 .. list-table::
    :header-rows: 1
@@ -1435,26 +1421,24 @@ lookup whose queries all test negative reaches ``bf_rob0_valid`` or
    * - cycle
      - step
    * - t
-     - ranks, group gaps, step within the groups, pack register
+     - ranks, lane select, pack register
    * - t+1
-     - group step, turn by ``w``, lane write
-   * - t+2
      - lane heads, same-bank order, staging register
-   * - t+3
+   * - t+2
      - bank pick, RAM read
-   * - t+4
+   * - t+3
      - test, answer register
-   * - t+5
+   * - t+4
      - reassembly update and release, release register (``bf_rob0_*``,
-       ``bf_rob1_*`` out of it at t+6)
-   * - t+6
+       ``bf_rob1_*`` out of it at t+5)
+   * - t+5
      - positive lengths, output register
-   * - t+7
+   * - t+6
      - ``bf_prb0_valid`` or ``bf_prb1_valid``
 
-Against the previous design a lookup that probes pays two cycles, one for
-the positive-length stage and one for the split of the pack logic (see
-"Packing"). A lookup with no query takes 2 cycles as before.
+Against the previous design a lookup that probes pays one cycle, for the
+positive-length stage, and the pack register costs nothing, because it
+takes the place of the old window register.
 
 Full queues
 ~~~~~~~~~~~
@@ -1822,17 +1806,16 @@ Bound from detection to repair
 Latency and timing as built
 ---------------------------
 
-An unloaded lookup with one probe takes 16 cycles from acceptance to
+An unloaded lookup with one probe takes 15 cycles from acceptance to
 ``m_rsp_tvalid``, with the stages below, and each further probe of the same
 lookup adds 3 cycles. A lookup with no positive length spends one cycle in
-``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 11
-cycles, or 7 when its index entry has no mask bit set. These figures are
-one cycle above the 15 and 10 of the filter stage before its pack logic was
-split over two cycles (see "Packing"); the 7 cycles are unchanged.
-``t_latency`` (``make test``) measured 16, 19 and 22 cycles for one, two
-and three probes and 7 and 11 cycles without a probe, and fails until its
-figures follow the new stage. The probe and release rows are also checked
-cycle by cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
+``jl_rob`` after ``bf_rob0_valid`` or ``bf_rob1_valid`` and takes 10
+cycles, or 7 when its index entry has no mask bit set. ``t_latency``
+(``make test``) measured 15, 18 and 21 cycles for one, two and three probes
+and 7 and 10 cycles without a probe, for both families. The previous filter
+stage took one cycle less for a lookup that probes. The probe and release
+rows are also checked cycle by cycle by the unit testbenches
+``dv/unit/prb`` and ``dv/unit/rob``.
 
 .. list-table::
    :header-rows: 1
@@ -1845,7 +1828,7 @@ cycle by cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
        test, reassembly and the positive-length stage (an empty bank queue
        is read on arrival, and a lookup leaves in the cycle its last answer
        arrives)
-     - 7
+     - 6
    * - probe: key, hash, bank grant, read with raw compare and syndromes
        (cycle 0 to 3 of "Timing of one probe")
      - 4
