@@ -105,6 +105,12 @@ module jl_bf_pack #(
   reg     [          RANK_W-1:0] pk_issued;
   reg     [          RANK_W-1:0] pk_reserve;
   reg     [         ABOVE_W-1:0] pk_above;
+  reg     [           POS_W-1:0] pk_wpos_v6;
+  reg     [           POS_W-1:0] pk_wpos_v4;
+  reg     [           POS_W-1:0] pk_wpos_next;
+  reg     [          RANK_W-1:0] pk_surplus_v6;
+  reg     [          RANK_W-1:0] pk_surplus_v4;
+  reg     [          RANK_W-1:0] pk_surplus;
 
   // compaction input, by position 47 - i for length i
   reg     [        JL_NLONG-1:0] pk_in_valid;
@@ -180,6 +186,26 @@ module jl_bf_pack #(
         {1'b0, pk_total[3:0] != 4'd0};
     pk_issued = pk_follow ? {RANK_W{1'b0}} : pk_total;
     pk_reserve = in_family ? V6_QUERIES : V4_QUERIES;
+  end
+
+  // Stream position and probe-work surplus. Both families' sums are formed
+  // from their own counts, and the family, follower and uncorrectable flags
+  // pick one after the adders rather than in front of them.
+  always @* begin
+    pk_wpos_v6 = pk_wpos_q + {{(POS_W - RANK_W) {1'b0}}, pk_count_v6};
+    pk_wpos_v4 = pk_wpos_q + {{(POS_W - RANK_W) {1'b0}}, pk_count_v4};
+    pk_surplus_v6 = V6_QUERIES - pk_count_v6;
+    pk_surplus_v4 = V4_QUERIES - pk_count_v4;
+    if (pk_follow || in_uncorrectable) begin
+      pk_wpos_next = pk_wpos_q;
+    end else begin
+      pk_wpos_next = in_family ? pk_wpos_v6 : pk_wpos_v4;
+    end
+    if (in_uncorrectable) begin
+      pk_surplus = pk_reserve;
+    end else begin
+      pk_surplus = in_family ? pk_surplus_v6 : pk_surplus_v4;
+    end
   end
 
   // next entry pointer for each span, ahead of the span itself
@@ -420,10 +446,10 @@ module jl_bf_pack #(
       pk_valid_q       <= in_valid;
       pk_query_valid_q <= pk_sel_valid;
       if (in_valid) begin
-        pk_wpos_q       <= pk_wpos_q + {{(POS_W - RANK_W) {1'b0}}, pk_issued};
+        pk_wpos_q       <= pk_wpos_next;
         pk_next_entry_q <= pk_entry_next;
         pk_prev_q       <= pk_queried;
-        pk_pcredit_q    <= {1'b0, pk_reserve - pk_total};
+        pk_pcredit_q    <= {1'b0, pk_surplus};
       end else begin
         pk_pcredit_q <= 7'd0;
       end
