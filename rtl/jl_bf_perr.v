@@ -3,21 +3,22 @@
 // are counted as dropped. For repair each bank keeps one pending word, and a
 // rotating pick queues one a cycle for the engine. A bad read that finds its
 // bank's pending word taken by another word is not kept: the word stays bad
-// and is reported again when a lookup next reads it.
+// and is reported again when a lookup next reads it. The report queue ends
+// in a register, so the ports to the engine start from flops.
 module jl_bf_perr #(
     parameter BF_WORD_AW = 12
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [                32-1:0] perr,
+    input wire [             32-1:0] perr,
     input wire [(32*BF_WORD_AW)-1:0] perr_word,
 
     output reg        err_valid,
     output reg [63:0] err_rec,
     output reg [ 5:0] err_drops,
 
-    output wire                  rep_valid,
+    output reg                   rep_valid,
     input  wire                  rep_ready,
     output wire [           4:0] rep_bank,
     output wire [BF_WORD_AW-1:0] rep_word,
@@ -32,14 +33,14 @@ module jl_bf_perr #(
 
   localparam REP_W = JL_BF_BANK_W + BF_WORD_AW;
 
-  integer                                b;
+  integer                    b;
 
   // error log
-  reg     [              JL_BF_BANK_W-1:0] pe_log_bank;
-  reg     [                BF_WORD_AW-1:0] pe_log_word;
-  reg     [                          11:0] pe_log_word12;
-  reg                                      pe_log_seen;
-  reg     [                           5:0] pe_count;
+  reg     [JL_BF_BANK_W-1:0] pe_log_bank;
+  reg     [  BF_WORD_AW-1:0] pe_log_word;
+  reg     [            11:0] pe_log_word12;
+  reg                        pe_log_seen;
+  reg     [             5:0] pe_count;
 
   always @* begin
     pe_log_bank = {JL_BF_BANK_W{1'b0}};
@@ -70,29 +71,25 @@ module jl_bf_perr #(
 
   always @(posedge clk) begin
     err_rec <= {
-      15'd0,
-      pe_log_word12,
-      pe_log_bank,
-      4'd0,
-      JL_AGENT_LOOKUP,
-      JL_EK_PARITY,
-      JL_RAM_FILTER,
-      16'd0
+      15'd0, pe_log_word12, pe_log_bank, 4'd0, JL_AGENT_LOOKUP, JL_EK_PARITY, JL_RAM_FILTER, 16'd0
     };
   end
 
   // pending repair per bank
-  reg  [               JL_BF_BANKS-1:0] pe_pend_q;
-  reg  [    JL_BF_BANKS*BF_WORD_AW-1:0] pe_word_q;
-  reg  [              JL_BF_BANK_W-1:0] pe_ptr_q;
-  reg  [               JL_BF_BANKS-1:0] pe_upper;
-  reg  [               JL_BF_BANKS-1:0] pe_pick;
-  reg  [              JL_BF_BANK_W-1:0] pe_pick_bank;
-  reg  [                BF_WORD_AW-1:0] pe_pick_word;
-  reg                                   pe_found;
-  wire                                  pe_in_ready;
-  wire                                  pe_push;
-  wire [                     REP_W-1:0] pe_out;
+  reg  [           JL_BF_BANKS-1:0] pe_pend_q;
+  reg  [JL_BF_BANKS*BF_WORD_AW-1:0] pe_word_q;
+  reg  [          JL_BF_BANK_W-1:0] pe_ptr_q;
+  reg  [           JL_BF_BANKS-1:0] pe_upper;
+  reg  [           JL_BF_BANKS-1:0] pe_pick;
+  reg  [          JL_BF_BANK_W-1:0] pe_pick_bank;
+  reg  [            BF_WORD_AW-1:0] pe_pick_word;
+  reg                               pe_found;
+  wire                              pe_in_ready;
+  wire                              pe_push;
+  wire                              pe_out_valid;
+  wire                              pe_out_ready;
+  wire [                 REP_W-1:0] pe_out;
+  reg  [                 REP_W-1:0] pe_rep_q;
 
   // the first pending bank at or after the pointer, else the first one
   always @* begin
@@ -131,7 +128,7 @@ module jl_bf_perr #(
       pe_pend_q <= {JL_BF_BANKS{1'b0}};
       pe_ptr_q  <= {JL_BF_BANK_W{1'b0}};
     end else begin
-      pe_pend_q <= (pe_pend_q & ~(pe_pick & {JL_BF_BANKS{pe_push}})) | perr;
+      pe_pend_q <= (pe_pend_q & ~(pe_pick &{JL_BF_BANKS{pe_push}})) | perr;
       if (pe_push) begin
         pe_ptr_q <= pe_pick_bank + 1'b1;
       end
@@ -157,14 +154,31 @@ module jl_bf_perr #(
       .in_valid (pe_push),
       .in_ready (pe_in_ready),
       .in_data  ({pe_pick_bank, pe_pick_word}),
-      .out_valid(rep_valid),
-      .out_ready(rep_ready),
+      .out_valid(pe_out_valid),
+      .out_ready(pe_out_ready),
       .out_data (pe_out),
       .count    (rep_count)
   );
 
-  assign rep_bank = pe_out[BF_WORD_AW+:JL_BF_BANK_W];
-  assign rep_word = pe_out[0+:BF_WORD_AW];
+  // report register
+  assign pe_out_ready = !rep_valid || rep_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_valid <= 1'b0;
+    end else if (pe_out_ready) begin
+      rep_valid <= pe_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pe_out_ready && pe_out_valid) begin
+      pe_rep_q <= pe_out;
+    end
+  end
+
+  assign rep_bank = pe_rep_q[BF_WORD_AW+:JL_BF_BANK_W];
+  assign rep_word = pe_rep_q[0+:BF_WORD_AW];
   assign rep_pending = pe_pend_q;
 
 endmodule
