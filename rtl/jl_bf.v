@@ -478,8 +478,14 @@ module jl_bf #(
       .pending           (bf_ra_pending)
   );
 
-  always @* begin
-    bf_stat_bypass = {1'b0, bf_rob0_valid} + {1'b0, bf_rob1_valid};
+  // Bypass statistic, registered to start the port from flops. It counts a
+  // cycle after the lookups leave on the jl_rob ports.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_stat_bypass <= 2'd0;
+    end else begin
+      bf_stat_bypass <= {1'b0, bf_rob0_valid} + {1'b0, bf_rob1_valid};
+    end
   end
 
   // Credit returns, registered once. The query and entry surpluses of the

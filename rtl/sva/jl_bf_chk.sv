@@ -440,7 +440,7 @@ module jl_bf_chk #(
   else $error("probe result positive at a length not queried");
 
   a_stat_bypass :
-  assert property (int'(bf_stat_bypass) == int'(bf_rob0_valid) + int'(bf_rob1_valid))
+  assert property (int'(bf_stat_bypass) == int'($past(bf_rob0_valid)) + int'($past(bf_rob1_valid)))
   else $error("bypass statistic %0d against the jl_rob ports", bf_stat_bypass);
 
   a_lookup_bound :
