@@ -1096,6 +1096,12 @@ or from the pack register when that row is being written. The issue stage
 orders the heads by these registers and the pack register's bank bits, and
 the full head is needed only for the staging register.
 
+The lanes keep 16 rows although they are over their cell share. With 14
+rows and 448 query credits the filter unit testbench (``dv/unit/bf``, run
+by ``make test``, with its query credit constant set to 448 for the run)
+gave 0.9861 lookups a cycle on the public-shaped stream, below the 0.99
+target, while the 32- and 48-length runs stayed at 0.67 and 0.45.
+
 Issue
 ~~~~~
 
