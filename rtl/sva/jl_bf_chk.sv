@@ -569,7 +569,7 @@ module jl_bf_chk #(
     );
 
   a_stat_bypass :
-  assert property (int'(bf_stat_bypass) == int'(bf_rob0_valid) + int'(bf_rob1_valid))
+  assert property (int'(bf_stat_bypass) == int'($past(bf_rob0_valid)) + int'($past(bf_rob1_valid)))
   else $error("bypass statistic %0d against the jl_rob ports", bf_stat_bypass);
 
   a_lookup_bound :
