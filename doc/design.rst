@@ -1721,9 +1721,9 @@ stored bit in the lanes and 8 in the bank queues, so their sizes trade
 rate against the cell cap. We take two ports a bank by lane parity,
 six-entry queues, sixteen lane rows and 64 entries of sixteen slots.
 
-Bank load. Because every route of one /16 and length sits in one bank (see
-"Bank choice"), a busy /16 raises the route load of its banks and with it
-their false-positive rate. A false positive costs one hash-table probe,
+Bank load. Because every route of one /21 and length sits in one bank (see
+"Bank choice"), a busy /21 raises the route load of its bank and with it
+its false-positive rate. A false positive costs one hash-table probe,
 which compares the full key, so the answer never changes, only the work. We
 estimated the cost on the public-shaped table with a script that is not a
 make target and not in the repository. It draws the full-size table as the
@@ -1731,10 +1731,15 @@ table builder does (``route_lengths_public.txt`` with its spread lines, 70%
 nesting, 98.2% of 524,288 routes placed), gives each route above /16 its
 bank from the default seed matrix, and takes each bank's false-positive rate
 as that of 4,096 64-bit words with six bits a route and Poisson word loads.
-It then draws 200,000 lookups as ``t_perf_lookup`` does (either family with
-equal chance, 85% under an installed route) and predicts their probes per
-matching lookup with equation (3), as ``t_perf_lookup`` does (see
-``verification.rst``). Five draws of the table gave:
+It then draws 30,000 lookups as ``t_perf_lookup`` does (either family with
+equal chance, 85% under an installed route of the family) and predicts
+their probes per matching lookup with equation (3), as ``t_perf_lookup``
+does (see ``verification.rst``). That counts a false positive only for a
+query longer than the lookup's match, because the probes go longest first
+and stop at the match, so a positive below it costs nothing. The same
+script also gives the bank from the /16 alone (rows 43 to 47 fixed at zero
+and ``f(L) = L[4:0]``) for comparison. Three draws of the table gave the
+loads, and the first draw the lookup figures:
 
 .. list-table::
    :header-rows: 1
@@ -1742,48 +1747,76 @@ matching lookup with equation (3), as ``t_perf_lookup`` does (see
    * - figure
      - random bank
      - bank from /16 and length
-   * - routes above /16 per bank (mean about 15,650): busiest
+     - bank from /21 and length
+   * - routes above /16 per bank (mean about 15,660): busiest
      - mean
-     - 1.33 to 1.69 times the mean (1.48 on the first draw)
+     - 1.48 to 1.69 times the mean
+     - 1.06 to 1.10 times the mean
    * - false-positive rate of the busiest bank
      - 0.00325
-     - 0.0083 to 0.0181 (0.0119)
+     - 0.0119 to 0.0181
+     - 0.0039 to 0.0045
    * - false-positive rate of the least loaded bank
      - 0.00325
      - 0.0016 to 0.0018
+     - 0.0027 to 0.0029
    * - false-positive rate per negative query, over the drawn lookups
      - 0.00325
-     - 0.00346 to 0.00358
+     - 0.00346
+     - 0.00326
    * - hash probes per matching lookup, predicted
-     - 0.939 to 0.949
-     - 0.0015 to 0.0025 more on the same draw
-   * - queries a cycle of the busiest bank at one lookup a cycle
-     - 0.56
-     - 0.61 to 0.63 (mean 0.56)
+     - 0.9438
+     - 0.9453
+     - 0.9438
+   * - mean of a lookup's largest count of queries in one bank
+     - (not estimated)
+     - 1.28
+     - 1.77
+   * - the same, over the 69% of lookups that query a length of 17 to 20
+     - (not estimated)
+     - 1.50
+     - 2.20
 
-The busiest banks are those of the largest IPv6 /16s, whose /48s alone hold
-4,000 to 9,000 routes. The rate per query rises less than the busiest bank's
-rate because the least loaded banks gain back part of it. Added to the 0.9453
-probes per matching lookup that ``make perf`` measured (``t_perf_lookup``
-207), the estimate gives about 0.947 to 0.948, against the target of 1.02.
-The measured figure with this bank choice will come from the same test.
+With the bank from the /16 the busiest banks were those of the largest IPv6
+/16s, whose /48s alone hold 4,000 to 9,000 routes. Prefix bits 16 to 20
+spread those over 32 banks, so the false-positive cost is now that of
+random banks. The queries a cycle of the busiest bank were not estimated
+again.
 
-A /16 with very many routes at one length is the worst case. An IPv4 /16 can
-hold 65,536 /32s, and on top of a mean share its bank then carries about
-81,000 routes, 20 a word, and tests positive for about 37% of its negative
-queries. The same script with such a /16 in place of 65,536 other routes of
-the public-shaped table (one draw) put 79,000 routes in that bank, gave 52%
-of the lookups a query there and predicted 1.008 probes per matching lookup,
-below the target of 1.02 but with little margin. Two such /16s in one bank
-were not estimated. Their extra probes would be roughly twice as many, which
-passes the target. A table of only IPv6 /48s under one /16 would put every route in
-one bank, and every query to that bank would test positive, with its
-counters saturated. Answers stay correct in both cases, because each
-positive is a probe that compares the full key. Only lookups of that /16 or
-of the other /16s whose queries share the bank pay the extra probes, and the
-probe-work credits and the 1,024-cycle bound already allow every queried
-length to be positive (``t_eq4_bound``). The hash table is not affected,
-because its bank and bucket bits come from the full key.
+The price is the own contention of the lengths 17 to 20. A lookup of the
+public-shaped table that queries any of them (69% on the first draw) has on
+average 2.20 queries in its fullest bank, against 1.50 when only its
+lengths of 21 or more are counted, and every further query in one bank
+adds a cycle to the lookup's time in the stage (see "Latency"). Over all
+lookups the mean rises from 1.28 to 1.77. The total load on the banks does
+not change. The cycle model above drew its banks at random and was not run
+again for this choice. The rate and the median with it will come from
+``t_perf_lookup`` and ``t_perf_update`` (``make perf``).
+
+A /16 with very many routes at one length was the worst case of the bank
+from the /16. An IPv4 /16 can hold 65,536 /32s. The same script with such a
+/16 in place of 65,536 other routes of the public-shaped table (one draw)
+put 78,951 routes in one bank with the bank from the /16, which tests
+positive for 35% of its negative queries, and 52% of the lookups had a
+query there. The predicted probes per matching lookup were 1.007. Counting
+a false positive for every query in that bank, whether or not it is longer
+than the lookup's match, gives 1.18 instead on the same draw. That count
+overstates the work, because the lookups of the dense /16 itself match at
+/32 and most queries of the others are not longer than their match. With
+the bank from the /21 the same table puts at most 16,510 routes in a bank
+(1.05 times the mean, rate 0.0039) and predicts 0.9474 probes per matching
+lookup, against 0.9473 with random banks.
+
+The worst case is now one /21 with very many routes at one length. An IPv4
+/21 holds at most 2,048 /32s, which a bank carries easily. An IPv6 /21 can
+hold far more, and a table of only IPv6 /48s under one /21 would put every
+route in one bank, where every query would test positive, with its counters
+saturated. Answers stay correct, because each positive is a probe that
+compares the full key. Only lookups of that /21 or of the others whose
+queries share the bank pay the extra probes, and the probe-work credits and
+the 1,024-cycle bound already allow every queried length to be positive
+(``t_eq4_bound``). The hash table is not affected, because its bank and
+bucket bits come from the full key.
 
 Latency
 ~~~~~~~
