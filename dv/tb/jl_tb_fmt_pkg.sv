@@ -51,9 +51,25 @@ package jl_tb_fmt_pkg;
   // seed matrix, row i belongs to key bit i
   typedef hash_t seed_rows_t[JL_KEY_W];
 
+  // bits 4:0 of a seed row where they are fixed, -1 where they are programmed
+  function automatic int seed_bank_fixed(int row);
+    if (row < 48) return 0;  // prefix bits 16 to 63
+    if (row < 64) return -1;  // top16
+    if (row < 69) return 1 << (row - 64);  // length bits 0 to 4
+    if (row < 71) return 0;  // length bits 5 and 6
+    return -1;  // family
+  endfunction
+
+  // a row as the block holds it: a commit drops the written bits 4:0 of a fixed row
+  function automatic hash_t seed_in_force(int row, hash_t value);
+    int fixed = seed_bank_fixed(row);
+    if (fixed >= 0) value[JL_H_BF_BANK_LSB+:JL_BF_BANK_W] = JL_BF_BANK_W'(fixed);
+    return value;
+  endfunction
+
   function automatic seed_rows_t seed_default_rows();
     seed_rows_t rows;
-    for (int i = 0; i < JL_KEY_W; i++) rows[i] = JL_SEED_DEFAULT[i*JL_HASH_W+:JL_HASH_W];
+    for (int i = 0; i < JL_KEY_W; i++) rows[i] = seed_in_force(i, JL_SEED_DEFAULT[i*JL_HASH_W+:JL_HASH_W]);
     return rows;
   endfunction
 
@@ -64,7 +80,7 @@ package jl_tb_fmt_pkg;
   endfunction
 
   function automatic void seed_set_row(int row, hash_t value);
-    seed_row[row] = value;
+    seed_row[row] = seed_in_force(row, value);
   endfunction
 
   // prefixes and keys

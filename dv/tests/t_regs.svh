@@ -14,6 +14,7 @@ task automatic t_regs();
   bit [11:0] unmapped[$] = '{12'h038, 12'h03C, 12'h050, 12'h05C, 12'h070, 12'h07C, 12'h084,
                              12'h0FC, 12'h194, 12'h200, 12'h7F0, 12'hFFC};
   jl_tb_fmt_pkg::seed_rows_t seeds = jl_tb_fmt_pkg::seed_default_rows();
+  jl_tb_fmt_pkg::hash_t committed;
   int status, id;
   int lkp_limits[$] = '{0, 1, 7, 8, 9, 24, 127, 128, 129, 255};
 
@@ -121,15 +122,16 @@ task automatic t_regs();
   csr_expect(R_SEED_DATA0, seeds[33][31:0], "seed row 33 before the commit");
   csr_write_resp(R_SEED_DATA2, 32'hFF55_5555, 4'hF, resp);
   if (resp != 0) tb_fail($sformatf("seed commit with the block idle: response %0d", resp));
-  csr_expect(R_SEED_DATA0, 32'h1111_2222, "seed row 33 word 0 after the commit");
-  csr_expect(R_SEED_DATA1, 32'h3333_4444, "seed row 33 word 1 after the commit");
-  csr_expect(R_SEED_DATA2, 32'h0055_5555, "seed row 33 word 2 after the commit");
+  committed = jl_tb_fmt_pkg::seed_in_force(33, {23'h55_5555, 32'h3333_4444, 32'h1111_2222});
+  csr_expect(R_SEED_DATA0, committed[31:0], "seed row 33 word 0 after the commit");
+  csr_expect(R_SEED_DATA1, committed[63:32], "seed row 33 word 1 after the commit");
+  csr_expect(R_SEED_DATA2, 32'(committed[86:64]), "seed row 33 word 2 after the commit");
   for (int en = 1; en <= 3; en++) begin
     csr_write(R_CTRL, en);
     csr_write(R_SEED_DATA0, 32'hDEAD_BEEF);
     csr_write_resp(R_SEED_DATA2, 32'h0, 4'hF, resp);
     if (resp != 2'b10) tb_fail($sformatf("seed commit with CTRL %0d: response %0d, expected SLVERR", en, resp));
-    csr_expect(R_SEED_DATA0, 32'h1111_2222, $sformatf("seed row 33 after a refused commit, CTRL %0d", en));
+    csr_expect(R_SEED_DATA0, committed[31:0], $sformatf("seed row 33 after a refused commit, CTRL %0d", en));
   end
   csr_write(R_CTRL, 0);
 

@@ -310,7 +310,7 @@ module tb;
         state = xorshift(state);
         value = {value[63:0], state};
       end
-      seed_model[r] = value[86:0];
+      seed_model[r] = jl_tb_fmt_pkg::seed_in_force(r, value[86:0]);
     end
   endtask
 
@@ -516,6 +516,7 @@ module tb;
   int fields[31];
   int limit_writes[8] = '{0, 7, 8, 9, 127, 128, 129, 255};
   int limit_acts[8] = '{8, 8, 8, 9, 127, 128, 128, 128};
+  int first_rows[5] = '{0, 71, 48, 64, 70};
 
   initial begin
     awvalid = 0;
@@ -742,7 +743,8 @@ module tb;
     rd_expect(A_NH_V4, 0);
     rd_expect(A_ERR_IRQ_EN, 0);
 
-    // seed window: reads of every row, then writes with the engines idle
+    // seed window: reads of every row, then writes with the engines idle, a
+    // row of every kind first (fixed and programmed bank bits)
     for (int r = 0; r < 72; r++) begin
       wr(A_SEED_ROW, r);
       rd_expect(A_SEED_DATA0, seed_model[r][31:0]);
@@ -752,16 +754,16 @@ module tb;
     for (int n = 0; n < 20; n++) begin
       int r;
       logic [86:0] row;
-      r   = (n == 0) ? 0 : (n == 1) ? 71 : $urandom_range(71);
+      r   = (n < $size(first_rows)) ? first_rows[n] : $urandom_range(71);
       row = {$urandom, $urandom, $urandom};
       wr(A_SEED_ROW, r);
       wr(A_SEED_DATA0, row[31:0]);
       wr(A_SEED_DATA1, row[63:32]);
       wr(A_SEED_DATA2, {9'd0, row[86:64]});
-      seed_model[r] = row;
-      rd_expect(A_SEED_DATA0, row[31:0]);
-      rd_expect(A_SEED_DATA1, row[63:32]);
-      rd_expect(A_SEED_DATA2, {9'd0, row[86:64]});
+      seed_model[r] = jl_tb_fmt_pkg::seed_in_force(r, row);
+      rd_expect(A_SEED_DATA0, seed_model[r][31:0]);
+      rd_expect(A_SEED_DATA1, seed_model[r][63:32]);
+      rd_expect(A_SEED_DATA2, {9'd0, seed_model[r][86:64]});
     end
     check_seed_vector("after commits");
 
