@@ -53,10 +53,11 @@ package jl_tb_fmt_pkg;
 
   // bits 4:0 of a seed row where they are fixed, -1 where they are programmed
   function automatic int seed_bank_fixed(int row);
-    if (row < 48) return 0;  // prefix bits 16 to 63
-    if (row < 64) return -1;  // top16
+    if (row < 43) return 0;  // prefix bits 21 to 63
+    if (row < 64) return -1;  // prefix bits 0 to 20
     if (row < 69) return 1 << (row - 64);  // length bits 0 to 4
-    if (row < 71) return 0;  // length bits 5 and 6
+    if (row == 69) return 16;  // length bit 5
+    if (row == 70) return 5;  // length bit 6
     return -1;  // family
   endfunction
 

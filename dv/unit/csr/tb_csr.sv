@@ -292,7 +292,10 @@ module tb;
     return value;
   endfunction
 
-  // seed reset table, from the generator's definition
+  // Seed reset table, from the generator's definition with the fixed bank
+  // bits in force. The bank bits of the programmed prefix rows below the top
+  // 16 are only required to be linearly independent, so we take them from
+  // the default table and check that.
   logic [86:0] seed_model[72];
   function automatic logic [63:0] xorshift(input logic [63:0] state);
     state = state ^ (state << 13);
@@ -301,17 +304,39 @@ module tb;
     return state;
   endfunction
 
+  function automatic bit spread_row(int row);
+    return row < 48 && jl_tb_fmt_pkg::seed_bank_fixed(row) < 0;
+  endfunction
+
   task automatic seed_model_reset();
+    jl_tb_fmt_pkg::seed_rows_t default_rows;
     logic [ 63:0] state;
     logic [127:0] value;
+    default_rows = jl_tb_fmt_pkg::seed_default_rows();
     state = 64'h4A554E4541554C50;
     for (int r = 0; r < 72; r++) begin
       for (int h = 0; h < 2; h++) begin
         state = xorshift(state);
         value = {value[63:0], state};
       end
+      if (spread_row(r)) value[4:0] = default_rows[r][4:0];
       seed_model[r] = jl_tb_fmt_pkg::seed_in_force(r, value[86:0]);
     end
+  endtask
+
+  // every combination of the spread rows' bank bits gives a different bank
+  task automatic check_spread_rows();
+    bit [31:0] seen;
+    int rows[$];
+    for (int r = 0; r < 72; r++) if (spread_row(r)) rows.push_back(r);
+    seen = 0;
+    for (int combo = 0; combo < (1 << rows.size()); combo++) begin
+      logic [4:0] bank = 0;
+      foreach (rows[i]) if (combo[i]) bank ^= seed_model[rows[i]][4:0];
+      seen[bank] = 1'b1;
+    end
+    check(rows.size() == 5, $sformatf("%0d prefix rows below the top 16 with programmed bank bits", rows.size()));
+    check(seen == '1, $sformatf("bank bits of the spread rows are not linearly independent (banks reached %h)", seen));
   endtask
 
   task automatic check_seed_vector(input string when);
@@ -516,7 +541,7 @@ module tb;
   int fields[31];
   int limit_writes[8] = '{0, 7, 8, 9, 127, 128, 129, 255};
   int limit_acts[8] = '{8, 8, 8, 9, 127, 128, 128, 128};
-  int first_rows[5] = '{0, 71, 48, 64, 70};
+  int first_rows[7] = '{0, 71, 48, 47, 64, 69, 70};
 
   initial begin
     awvalid = 0;
@@ -555,6 +580,7 @@ module tb;
     rd_expect(A_SEED_DATA1, seed_model[0][63:32]);
     rd_expect(A_SEED_DATA2, {9'd0, seed_model[0][86:64]});
     check_seed_vector("reset");
+    check_spread_rows();
     check(
         csr_default_nh_v4 == 0 && csr_write_share == 16 && csr_kick_limit == 3 && csr_probe_pool == 512 &&
           csr_lkp_limit == 24 && csr_fcnt_base == 0 && csr_lcnt_base == 32'h00400000 && !csr_lkp_enable && !csr_upd_enable &&
