@@ -21,8 +21,15 @@ HEADER = (
     "# of rtl/ and must make the named test fail. rtl/ itself never holds them.\n"
     "# A fault that no test can see names its proof of equivalence (formal/<id>,\n"
     "# formal/mutants/miters.tsv) instead, or is waived with the reason in its note.\n"
+    "# Rows are only added by scripts/mutants.py draw. A row leaves only when its\n"
+    "# line is gone or its fault does not build, and goes to the notes at the end\n"
+    "# with the reason. Its id and line are never drawn again.\n"
 )
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
+LEFT_HEADER = "# Rows that left the table: id, file, line, class, old text and reason\n"
+LEFT = "# left"
+LEFT_COLUMNS = ["id", "file", "line", "class", "old", "reason"]
+TABLE_SIZE = 30
 NO_TEST = "-"
 WAIVED = "waived"
 MAX_WAIVED = 2
@@ -155,12 +162,20 @@ def classify(code):
 # table
 
 def read_table(path):
+    """The live rows and the notes of the rows that left."""
     rows = []
+    left = []
     if not os.path.isfile(path):
-        return rows
+        return rows, left
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.rstrip("\n")
+            if line.startswith(LEFT + "\t"):
+                fields = line.split("\t")[1:]
+                if len(fields) != len(LEFT_COLUMNS):
+                    sys.exit(f"{path}:{number}: expected {len(LEFT_COLUMNS)} fields after '{LEFT}'")
+                left.append(dict(zip(LEFT_COLUMNS, fields)))
+                continue
             if not line or line.startswith("#"):
                 continue
             fields = line.split("\t")
@@ -169,16 +184,34 @@ def read_table(path):
             if len(fields) != len(COLUMNS):
                 sys.exit(f"{path}:{number}: expected {len(COLUMNS)} columns")
             rows.append(dict(zip(COLUMNS, fields)))
-    return rows
+    ids = [row["id"] for row in rows + left]
+    repeated = sorted({name for name in ids if ids.count(name) > 1})
+    if repeated:
+        sys.exit(f"{path}: ids used twice: {' '.join(repeated)}")
+    return rows, left
 
 
-def write_table(path, rows):
+def write_table(path, rows, left):
     os.makedirs(os.path.dirname(path), exist_ok=True)
     with open(path, "w") as handle:
         handle.write(HEADER)
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+        if left:
+            handle.write("\n" + LEFT_HEADER)
+            for note in left:
+                handle.write("\t".join([LEFT] + [str(note[column]) for column in LEFT_COLUMNS]) + "\n")
+
+
+def leave_note(row, reason):
+    note = {column: row[column] for column in LEFT_COLUMNS if column in row}
+    note["reason"] = " ".join(reason.split())
+    return note
+
+
+def id_number(name):
+    return int(name[1:])
 
 
 # draw
@@ -228,8 +261,8 @@ def random_source(path):
 
 
 def draw(args):
-    rows = read_table(args.table)
-    taken = {(row["file"], normalize(row["old"])) for row in rows}
+    rows, left = read_table(args.table)
+    taken = {(row["file"], normalize(row["old"])) for row in rows + left}
     found = candidates()
     if not found:
         sys.exit("no candidate lines in the unit files")
@@ -245,11 +278,19 @@ def draw(args):
         check=True,
     ).stdout.split()
 
-    wanted = {"control": args.control, "datapath": args.datapath}
+    # by default the table is filled to its size, half of it in control logic
+    live = {kind: sum(1 for row in rows if row["class"] == kind) for kind in ("control", "datapath")}
+    wanted = {
+        "control": args.control if args.control is not None else max(0, TABLE_SIZE // 2 - live["control"]),
+        "datapath": args.datapath if args.datapath is not None else max(0, TABLE_SIZE // 2 - live["datapath"]),
+    }
+    if not any(wanted.values()):
+        print(f"{args.table} holds {len(rows)} rows, {live['control']} in control logic; nothing drawn")
+        return 0
     used = {name: 0 for name, _ in OPERATORS}
     order = [name for name, _ in OPERATORS]
     operators = dict(OPERATORS)
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = 1 + max((id_number(row["id"]) for row in rows + left), default=0)
     added = 0
     for key in shuffled:
         path, number, text, code, applicable = found[key]
@@ -281,7 +322,7 @@ def draw(args):
         added += 1
         if not any(wanted.values()):
             break
-    write_table(args.table, rows)
+    write_table(args.table, rows, left)
     print(f"{added} rows added to {args.table}")
     if any(wanted.values()):
         print(f"short of lines: {wanted}")
@@ -310,7 +351,7 @@ def place(row):
 
 
 def check(args):
-    rows = read_table(args.table)
+    rows, left = read_table(args.table)
     kept = []
     problems = 0
     changed = False
@@ -325,7 +366,13 @@ def check(args):
             print(f"{label}: old text is at line {where}")
             problems += 1
         elif state == "gone" and args.drop_gone:
-            print(f"{label}: old text gone, row dropped ({row['class']})")
+            print(f"{label}: old text gone, row left the table ({row['class']})")
+            reason = f"old text gone from {row['file']}"
+            if not os.path.isfile(row["file"]):
+                reason = f"{row['file']} removed"
+            if args.reason:
+                reason += f" ({args.reason})"
+            left.append(leave_note(row, reason))
             changed = True
             continue
         elif state == "gone":
@@ -336,9 +383,27 @@ def check(args):
             problems += 1
         kept.append(row)
     if changed:
-        write_table(args.table, kept)
-    print(f"{len(kept)} rows, {problems} not on their line")
+        write_table(args.table, kept, left)
+    control = sum(1 for row in kept if row["class"] == "control")
+    print(f"{len(kept)} rows, {control} in control logic, {problems} not on their line")
     return 1 if problems else 0
+
+
+def leave(args):
+    """Move rows to the notes with the reason, for a fault that does not build."""
+    rows, left = read_table(args.table)
+    unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+    if unknown:
+        sys.exit(f"not in the table: {' '.join(unknown)}")
+    kept = []
+    for row in rows:
+        if row["id"] in args.ids:
+            left.append(leave_note(row, args.reason))
+            print(f"{row['id']} {row['file']}:{row['line']}: left the table")
+        else:
+            kept.append(row)
+    write_table(args.table, kept, left)
+    return 0
 
 
 # run
@@ -464,7 +529,7 @@ def run_row(row, args, baseline):
 
 
 def run(args):
-    rows = read_table(args.table)
+    rows, _ = read_table(args.table)
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
@@ -527,8 +592,10 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
 
     draw_parser = commands.add_parser("draw", help="add rows to the table")
-    draw_parser.add_argument("--control", type=int, default=15)
-    draw_parser.add_argument("--datapath", type=int, default=15)
+    draw_parser.add_argument("--control", type=int, default=None,
+                             help="rows of control logic to add (default: up to half the table size)")
+    draw_parser.add_argument("--datapath", type=int, default=None,
+                             help="rows of datapath to add (default: up to half the table size)")
     draw_parser.add_argument("--out", default="build/mutants")
 
     run_parser = commands.add_parser("run", help="run every row against its test")
@@ -546,10 +613,16 @@ def main():
     check_parser.add_argument("--fix-lines", action="store_true",
                               help="move a row to its old text when that is found once elsewhere")
     check_parser.add_argument("--drop-gone", action="store_true",
-                              help="drop the rows whose old text is no longer in the file")
+                              help="move the rows whose old text is no longer in the file to the notes")
+    check_parser.add_argument("--reason", default="",
+                              help="added to the note of each row that leaves, such as the change that removed it")
+
+    leave_parser = commands.add_parser("leave", help="move rows to the notes with a reason")
+    leave_parser.add_argument("ids", nargs="+")
+    leave_parser.add_argument("--reason", required=True)
 
     args = parser.parse_args()
-    return {"draw": draw, "check": check, "run": run}[args.command](args)
+    return {"draw": draw, "check": check, "leave": leave, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":
