@@ -16,8 +16,8 @@ def parse():
     parser.add_argument("--files", required=True, help="comma-separated, relative to the rtl folder")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--free", action="append", default=[],
-                        help="NAME[:MSB:LSB][@WHEN]: register bits left out of the equality "
-                        "checks, or checked only while WHEN holds in the golden copy: terms "
+                        help="NAME[:MSB:LSB][@WHEN]: register or output bits left out of the "
+                        "equality checks, or checked only while WHEN holds in the golden copy: terms "
                         "joined by '&', each a 1-bit signal (NAME high, !NAME low), "
                         "SIGNAL!=VALUE, or 'run' (reset was high in this and the previous cycle)")
     parser.add_argument("--zero", action="append", default=[],
@@ -75,7 +75,7 @@ def main():
     ys.run_pass("design -stash gold_design", design)
     build(design, "gate", args.gate, args)
     ys.run_pass("design -copy-from gold_design -as gold gold", design)
-    ys.run_pass("miter -equiv -flatten -make_assert gold gate miter", design)
+    ys.run_pass("miter -equiv -flatten -make_outputs gold gate miter", design)
     ys.run_pass("hierarchy -top miter", design)
     ys.run_pass("opt_clean", design)
 
@@ -132,6 +132,15 @@ def main():
     # mutant's logic reads the golden twin of every checked register, which
     # is sound because the check holds in every cycle up to the one at hand,
     # and it leaves the solver only the logic that the fault changed.
+    # An array that a hold file reads through a port is one wide register in
+    # the golden copy, so the mutant's words find their twins by the golden
+    # register of each word.
+    packed = {}
+    for cell in module.cells_.values():
+        match = re.match(r"^\$flatten\\gold\.\$driver\$(.+)$", cell.name.str())
+        if match and cell.is_builtin_ff():
+            packed[match.group(1)] = cell.getPort(ys.IdString("\\Q"))
+
     unreset = {"$dff", "$dffe", "$ff"}
     tied = 0
     checked = 0
@@ -148,11 +157,15 @@ def main():
             continue
         gold = ys.SigSpec()
         for bit in gate_bits:
-            twin = module.wire(ys.IdString("\\gold." + bit.wire.name.str()[len("\\gate."):]))
-            if twin is None or twin.width != bit.wire.width:
+            word = bit.wire.name.str()[len("\\gate."):]
+            twin = module.wire(ys.IdString("\\gold." + word))
+            if twin is not None and twin.width == bit.wire.width:
+                gold.append(ys.SigSpec(twin, bit.offset, 1))
+            elif word in packed and packed[word].size() == bit.wire.width:
+                gold.append(packed[word].extract(bit.offset, 1))
+            else:
                 gold = None
                 break
-            gold.append(ys.SigSpec(twin, bit.offset, 1))
         if gold is None:
             unmatched.extend(sorted(names))
             continue
@@ -198,12 +211,44 @@ def main():
             assertion.set_string_attribute(ys.IdString("\\src"), f"same {label}")
             checked += 1
 
+    # outputs, each pair checked equal in every cycle unless named free
+    for wire in list(module.wires_.values()):
+        name = wire.name.str()
+        if not (wire.port_output and name.startswith("\\gold_")):
+            continue
+        port = name[len("\\gold_"):]
+        twin = module.wire(ys.IdString(f"\\gate_{port}"))
+        if twin is None or twin.width != wire.width:
+            sys.exit(f"miter.py: no mutant output {port}")
+        every = set(range(wire.width))
+        groups = [(every, None)]
+        entry = free.get(f"\\gate.{port}")
+        if entry is not None:
+            unused.discard(f"\\gate.{port}")
+            named = every if entry[0] is None else entry[0] & every
+            groups = [(every - named, None)]
+            if entry[1] is not None:
+                groups.append((named, entry[1]))
+        for bits, when in groups:
+            if not bits:
+                continue
+            gold = ys.SigSpec()
+            gate = ys.SigSpec()
+            for index in sorted(bits):
+                gold.append(ys.SigSpec(wire, index, 1))
+                gate.append(ys.SigSpec(twin, index, 1))
+            same = module.Eq(ys.IdString(f"$miter_out_eq_{checked}"), gold, gate)
+            enable = ys.SigSpec(ys.State.S1, 1) if when is None else when
+            assertion = module.addAssert(ys.IdString(f"$miter_out_{checked}"), same, enable)
+            assertion.set_string_attribute(ys.IdString("\\src"), f"same output {port}")
+            checked += 1
+
     if unused:
-        sys.exit("miter.py: no register " + " ".join(sorted(unused)))
+        sys.exit("miter.py: no register or output " + " ".join(sorted(unused)))
     if unmatched:
         sys.exit("miter.py: registers without a golden twin: " + " ".join(unmatched[:20]))
     module.fixup_ports()
-    ys.log(f"miter: {tied} registers tied at the start, {checked} register pairs checked equal\n")
+    ys.log(f"miter: {tied} registers tied at the start, {checked} register and output pairs checked equal\n")
     ys.run_pass("check -assert", design)
     ys.run_pass(f"write_rtlil {args.out}", design)
 
