@@ -15,6 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 TEST_LISTS = ["dv/tests/testlist.txt", "dv/tests/testlist_perf.txt"]
 ALL_LISTS = "dv/tests/testlist*.txt"
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
+SECONDS = "scripts/test_seconds.tsv"
 TOP_LISTS = ["rtl/jl.f", "rtl/jl_sva.f", "dv/tb/tb.f"]
 UNIT_PASS = "PASS"
 UNIT_SEED = "-"
@@ -135,6 +136,18 @@ def read_known_issues(lists, errors):
     return known
 
 
+def read_seconds(path):
+    """Map (name, seed) to the seconds of an earlier run, for the order only."""
+    seconds = {}
+    if path and os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 3:
+                    seconds[(fields[0], fields[1])] = float(fields[2])
+    return seconds
+
+
 def run(test, timeout):
     start = time.monotonic()
     with open(test.log, "w") as log:
@@ -175,6 +188,8 @@ def main():
     parser.add_argument("--lists", nargs="+", default=TEST_LISTS, help="top-level test lists")
     parser.add_argument("--no-unit", action="store_true", help="leave out the unit tests")
     parser.add_argument("--random-start", default="", help="options for a random start state, with {seed}")
+    parser.add_argument("--seconds", default=SECONDS,
+                        help="run times of an earlier run (name, seed, seconds), longest started first")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     signal.signal(signal.SIGTERM, stop)
@@ -186,8 +201,6 @@ def main():
     for problem in errors:
         print(f"ERROR {problem}")
 
-    # The first test of each build runs alone, so that the others find the
-    # build in the cache instead of compiling it side by side.
     lock = threading.Lock()
     output = []
 
@@ -202,9 +215,12 @@ def main():
             print(line, flush=True)
             output.append((test, status))
 
-    groups = {}
-    for test in tests:
-        groups.setdefault(test.build, []).append(test)
+    # Longest first, so that no long test starts near the end. A test missing
+    # from the table of earlier run times goes first of all. A top-level
+    # build takes a few seconds and leaves nothing in the simulator cache, so
+    # tests of one build start side by side.
+    expected = read_seconds(args.seconds)
+    tests.sort(key=lambda test: -expected.get(test.key, float("inf")))
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
 
@@ -217,22 +233,12 @@ def main():
                     log.write(f"{error}\n")
             finish(test)
 
-        def first_done(rest):
-            def submit(_):
-                for test in rest:
-                    pool.submit(task, test)
-
-            return submit
-
-        pending = []
-        for group in groups.values():
-            future = pool.submit(task, group[0])
-            future.add_done_callback(first_done(group[1:]))
-            pending.append(future)
-        for future in pending:
+        for future in [pool.submit(task, test) for test in tests]:
             future.result()
-        while len(output) < len(tests):
-            time.sleep(0.2)
+
+    with open(os.path.join(args.out, "seconds.tsv"), "w") as handle:
+        for test, _ in sorted(output, key=lambda item: -item[0].seconds):
+            handle.write(f"{test.key[0]}\t{test.key[1]}\t{test.seconds:.0f}\n")
 
     passed = sum(1 for _, status in output if status == "PASS")
     known_failed = sum(1 for _, status in output if status == "KNOWN")
