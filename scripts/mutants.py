@@ -50,6 +50,7 @@ SEED = b"juneau-lpm mutants"
 TEST_LISTS = ["dv/tests/testlist.txt", "dv/tests/testlist_perf.txt"]
 UNIT_PASS = "PASS"
 TOP_PASS = "TEST PASSED"
+SECONDS = "scripts/test_seconds.tsv"
 
 CONTROL_NAMES = re.compile(
     r"valid|ready|req|ack|done|state|cnt|count|credit|ptr|full|empty|busy|hold|"
@@ -482,7 +483,7 @@ def apply(row, folder):
     return None
 
 
-def run_row(row, args, baseline):
+def run_row(row, args):
     started = time.monotonic()
     folder = os.path.join(args.out, row["id"])
     log_path = os.path.join(folder, "test.log")
@@ -497,8 +498,6 @@ def run_row(row, args, baseline):
     if test is None:
         return "no-test", f"unknown test {row['test']}", started
     proof = row["test"].startswith(PROOF)
-    if not proof and not baseline.get(row["test"], False):
-        return "baseline-fails", f"{row['test']} fails without the fault", started
 
     shutil.copytree("rtl", os.path.join(folder, "rtl"))
     for name in os.listdir("."):
@@ -540,35 +539,54 @@ def run(args):
         return 1
     os.makedirs(args.out, exist_ok=True)
 
-    # Every test must pass on the unchanged RTL, or a kill proves nothing.
+    # Every test must pass on the unchanged RTL, or a kill proves nothing. The
+    # baselines run beside the rows, and a row whose test fails without the
+    # fault is marked once both are done.
     def base(name):
-        test = find_test(name, args)
-        if test is None:
-            return name, None
         log_path = os.path.join(args.out, f"baseline_{name.replace('/', '_')}.log")
+        test = find_test(name, args)
         code = execute(test[0], ".", log_path, args.timeout)
         good = code is not None and passed(code, log_path, test[2])
         print(f"baseline {name}: {'PASS' if good else 'FAIL'}  {log_path}", flush=True)
-        return name, good
-
-    names = sorted({row["test"] for row in rows if row["test"] not in (NO_TEST, WAIVED) and not row["test"].startswith(PROOF)})
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baseline = {name: good for name, good in pool.map(base, names) if good is not None}
+        return good
 
     def task(row):
         try:
-            status, detail, started = run_row(row, args, baseline)
+            status, detail, started = run_row(row, args)
         except OSError as error:
             status, detail, started = "error", str(error), time.monotonic()
-        seconds = time.monotonic() - started
-        print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}", flush=True)
-        return row, status, seconds, detail
+        return status, detail, time.monotonic() - started
 
-    # Proofs take longest, so they start first; results keep the table order.
-    order = sorted(rows, key=lambda row: not row["test"].startswith(PROOF))
+    # Proofs start first, then the simulations, longest test first.
+    expected = read_seconds(args.seconds)
+
+    def length(test):
+        if test.startswith(PROOF):
+            return float("inf")
+        if test.startswith("unit/"):
+            return expected.get((test, "-"), 0.0)
+        return max((seconds for (name, _), seconds in expected.items() if name == test), default=0.0)
+
+    names = sorted({row["test"] for row in rows
+                    if row["test"] not in (NO_TEST, WAIVED) and not row["test"].startswith(PROOF)
+                    and find_test(row["test"], args) is not None})
+    jobs = [("row", row, length(row["test"])) for row in rows]
+    jobs += [("base", name, length(name)) for name in names]
+    jobs.sort(key=lambda job: -job[2])
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        done = {row["id"]: result for row, result in zip(order, pool.map(task, order))}
-    results = [done[row["id"]] for row in rows]
+        futures = {}
+        for kind, item, _ in jobs:
+            key = (kind, item["id"] if kind == "row" else item)
+            futures[key] = pool.submit(task if kind == "row" else base, item)
+        baseline = {name: futures[("base", name)].result() for name in names}
+        results = []
+        for row in rows:
+            status, detail, seconds = futures[("row", row["id"])].result()
+            if status in ("killed", "survived") and not baseline.get(row["test"], False):
+                status, detail = "baseline-fails", f"{row['test']} fails without the fault"
+            print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}",
+                  flush=True)
+            results.append((row, status, seconds, detail))
 
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:
         handle.write("id\tunit\ttest\tstatus\tseconds\tdetail\n")
@@ -584,6 +602,18 @@ def run(args):
         print(f"{counts['waived']} rows waived, at most {MAX_WAIVED} allowed")
         return 1
     return 0 if good == len(results) else 1
+
+
+def read_seconds(path):
+    """Map (test, seed) to the seconds of an earlier test run, for the order only."""
+    seconds = {}
+    if path and os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 3:
+                    seconds[(fields[0], fields[1])] = float(fields[2])
+    return seconds
 
 
 def main():
@@ -608,6 +638,8 @@ def main():
     run_parser.add_argument("--top-cmd", required=True)
     run_parser.add_argument("--unit-build-cmd", required=True)
     run_parser.add_argument("--top-build-cmd", required=True)
+    run_parser.add_argument("--seconds", default=SECONDS,
+                            help="run times of an earlier test run (name, seed, seconds), longest started first")
 
     check_parser = commands.add_parser("check", help="every row's old text is on its line")
     check_parser.add_argument("--fix-lines", action="store_true",
