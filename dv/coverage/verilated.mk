@@ -8,3 +8,9 @@ LARGE_OBJS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -siz
 $(LARGE_OBJS): override OPT_FAST = $(OPT_SLOW)
 $(LARGE_OBJS): override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(LARGE_OBJS): $(VK_PCH_H).slow.gch
+
+# The large files set the length of the build, so they are compiled ahead of
+# the rest. Goals listed first are started first.
+.DEFAULT_GOAL := large-first
+.PHONY: large-first
+large-first: $(LARGE_OBJS) default
