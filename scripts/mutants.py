@@ -347,7 +347,11 @@ def place(row):
     if not matches:
         return "gone", None
     if len(matches) > 1:
-        return "ambiguous", matches
+        # lines that differ only in spacing, such as an aligned reset value
+        exact = [number for number in matches if lines[number - 1].strip() == row["old"].strip()]
+        if len(exact) != 1:
+            return "ambiguous", matches
+        matches = exact
     return "moved", matches[0]
 
 
