@@ -82,12 +82,20 @@ two-choice cuckoo hash table.
 
 The test command is `make test`. It runs every unit testbench and every
 top-level test of `dv/tests/testlist.txt` and `dv/tests/testlist_perf.txt`
-and ends with a line `N passed, N failed`. `.ci/run` runs `make lint`,
-`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`,
-which took 46 minutes (2,753 s, make test 59 passed, coverage, formal 27
-passed, mutants 30 passed) on a clean clone of the reworked filter stage on
-an 8-core machine that was also running simulations and synthesis; a run
-with nothing beside it has not been timed. The other targets are `make perf` (the
+and ends with a line `N passed, N failed`. Tests start longest first, in
+the order of the run times in `scripts/test_seconds.tsv`, and each run
+writes its own times to `build/test/seconds.tsv`.
+
+`.ci/run` runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and `make mutants` side by side. Each target writes its log
+to `build/ci/` and gets a share of the cores (all of them, or `CI_CORES`):
+half to the tests, three eighths to the mutants, and two eighths each to
+coverage and the proofs. The run fails if any target fails or ends without
+an exit status, and it prints each target's time and last line. One after
+another, the six targets took 46 minutes (2,753 s) on a clean clone of the
+reworked filter stage, on an 8-core machine that was also running
+simulations and synthesis. The side-by-side run has not yet been timed to
+the end. The other targets are `make perf` (the
 performance targets at full size, about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
 every unit at reduced table sizes, then `make pnr-report`; one unit with
 `make pnr-unit UNIT=jl_rob`), `make gate-test` and `make gate-reset`
