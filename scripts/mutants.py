@@ -443,6 +443,19 @@ def find_test(name, args):
     return None
 
 
+RUNNING = set()
+
+
+def stop(signum, _frame):
+    """Take the simulations and proofs down with the runner."""
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def execute(command, folder, log_path, timeout):
     """Exit code of the command, or None when it ran out of time."""
     with open(log_path, "w") as log:
@@ -456,12 +469,15 @@ def execute(command, folder, log_path, timeout):
             stdin=subprocess.DEVNULL,
             start_new_session=True,
         )
+        RUNNING.add(process)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+        finally:
+            RUNNING.discard(process)
 
 
 def passed(code, log_path, pass_text):
@@ -542,6 +558,8 @@ def run(args):
         print("0 passed, 0 failed")
         return 1
     os.makedirs(args.out, exist_ok=True)
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
     # Every test must pass on the unchanged RTL, or a kill proves nothing. The
     # baselines run beside the rows, and a row whose test fails without the

@@ -88,6 +88,19 @@ def main():
         process = subprocess.Popen(["sby", "-f", "-d", os.path.join(work, "sby"), sby_file], cwd=work,
                                    stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
                                    env=dict(os.environ, TMPDIR="/tmp"))
+
+        # The solvers go down with the proof. SymbiYosys ends the steps it
+        # started in their own groups on a terminate, not on a kill.
+        def stop(signum, _frame):
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=10)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+            os._exit(128 + signum)
+
+        signal.signal(signal.SIGTERM, stop)
+        signal.signal(signal.SIGINT, stop)
         try:
             code = process.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
