@@ -572,12 +572,18 @@ def run(args):
         print(f"baseline {name}: {'PASS' if good else 'FAIL'}  {log_path}", flush=True)
         return good
 
+    def report(row, status, seconds, detail):
+        print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}",
+              flush=True)
+
     def task(row):
         try:
             status, detail, started = run_row(row, args)
         except OSError as error:
             status, detail, started = "error", str(error), time.monotonic()
-        return status, detail, time.monotonic() - started
+        seconds = time.monotonic() - started
+        report(row, status, seconds, detail)
+        return status, detail, seconds
 
     # Proofs start first, then the simulations, longest test first.
     expected = read_seconds(args.seconds)
@@ -606,8 +612,7 @@ def run(args):
             status, detail, seconds = futures[("row", row["id"])].result()
             if status in ("killed", "survived") and not baseline.get(row["test"], False):
                 status, detail = "baseline-fails", f"{row['test']} fails without the fault"
-            print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}",
-                  flush=True)
+                report(row, status, seconds, detail)
             results.append((row, status, seconds, detail))
 
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:
