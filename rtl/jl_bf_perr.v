@@ -160,14 +160,18 @@ module jl_bf_perr #(
       .count    (rep_count)
   );
 
-  // report register
-  assign pe_out_ready = !rep_valid || rep_ready;
+  // Report register. It is loaded only while empty, so the engine's ready
+  // goes to the valid flop alone and not into the queue pointers. A report
+  // then takes two cycles, far less than one repair.
+  assign pe_out_ready = !rep_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rep_valid <= 1'b0;
     end else if (pe_out_ready) begin
       rep_valid <= pe_out_valid;
+    end else if (rep_ready) begin
+      rep_valid <= 1'b0;
     end
   end
 
