@@ -1512,17 +1512,17 @@ and in the lanes, at 3.9 cells a stored bit.
      - main cost
    * - pack
      - 65,000
-     - 41,881
-     - ranks and gaps, step within the groups, pack register of 48 hashes
-       and the record, group step and turn by w into the lanes
+     - 45,293
+     - ranks, compaction of the hashes into rank order and the turn by w,
+       pack register of 64 queries and the record
    * - lanes
      - 105,000
-     - 120,089
+     - 131,262
      - 32 x 16 x 63 bits in even and odd halves, two writes and one read a
-       lane, head bank registers, oldest position
+       lane, pack register bypass, head bank registers, oldest position
    * - issue
      - 40,000
-     - 50,567
+     - 50,172
      - order of 32 heads, heads cleared by the order, 64 ports x 16 sources
        x 58 bits by bank, staging
    * - banks (32)
@@ -1967,53 +1967,55 @@ Synthesis of ``jl_bf`` alone at full size with the port budgets of
 ``syn/jl.sdc`` (the synthesis script ``tools/synth.tcl`` with the settings
 of ``make synth``, ``SYNTH_TOP=jl_bf`` and ``jl_bf_pack``, ``jl_bf_lanes``,
 ``jl_bf_issue``, ``jl_bf_reasm`` and ``jl_bf_perr`` in ``SYNTH_UNITS``)
-gives these worst slacks for the front end of the filter stage, before and
-after the changes of "Packing", "Lanes", "Issue" and "Engine writes". The
-strict figures are on ideal clocks without buffering, and the estimate is
-the synthesis tool's own estimate of the layout. The whole of ``jl_bf``
-came to 423,802 cells (74,725 registers), against 424,210 before. The
-figures for ``req_bf_*`` and the engine write data come from timing the
-written netlist again with the same constraints; the others are the
-script's own reports.
+gives these worst slacks for the front end of the filter stage. The strict
+figures are on ideal clocks without buffering. The "before" column is the
+filter stage before the changes of "Lanes", "Issue" and "Engine writes",
+and "now" is the current RTL. The whole of ``jl_bf`` came to 441,087 cells
+(75,733 registers), against 424,210 before, most of the growth in the
+lanes' pack register bypass. The figures other than the script's own worst
+paths come from timing the written netlist again with the same
+constraints. The synthesis tool's estimate of the layout was not obtained
+for the current RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - path
      - strict before (ps)
-     - strict after (ps)
-     - estimate after (ps)
-   * - lane state to the issue stage (room counts before, staging after)
+     - strict now (ps)
+   * - lane state to the issue stage (room counts before, staging now)
      - -256
-     - +86
-     - not among the four worst register paths, the fourth at +31
-   * - ``idx_bf_mask`` through the pack logic to its register
+     - +138
+   * - ``idx_bf_mask`` through the counts to the entry-credit surplus
+       (``bf_req_ecredit_ret``)
+     - (not read)
+     - -345
+   * - ``idx_bf_mask`` through the compaction to the pack register
      - -489
-     - -411 (to the stream position register)
-     - +54 (+41 to the probe-work surplus)
+     - -322
+   * - ``idx_bf_mask`` through the count to the stream position register
+     - -489
+     - -230
    * - ``req_bf_*`` through the pack logic
      - -287
-     - +30
-     - not among the worst four
+     - -304
    * - engine write data to the RAM pins
      - -523
-     - +486
-     - not among the worst four
-   * - pack register through the group step and turn to the lane rows
-     - (no such path)
-     - -70
-     - not among the worst four
-   * - group credits of the lanes into ``bf_req_qcredit_ret``
      - (not read)
-     - (not among the worst)
-     - +22
+   * - ``bf_stat_bypass``
+     - (not read)
+     - +134
+   * - ``bf_upd_perr_*``
+     - -139
+     - +323
 
-The pack logic still misses the strict report. Its count of the queried
-lengths comes out of a chain of full adders about 700 ps after the port,
-and the stream position, the entry pointer and the credit surpluses add to
-it in the same cycle. The paths of ``jl_bf_perr`` (-139 ps strict, -173 ps
-by the estimate, to ``bf_upd_perr_*``) and of reassembly (-267 ps strict)
-are not part of this change.
+The pack logic still misses the strict report. The stream position and the
+probe-work surplus are now summed for both families from their own counts
+and picked after the adders, which took the stream position from -489 to
+-230 ps. The worst pack paths are now the span, formed from the count, into
+the entry-credit surplus, and the compaction into the pack register. The
+statistic and the repair reports leave ``jl_bf`` from registers.
+Reassembly (-267 ps strict) is not part of this change.
 
 Resets and errors
 -----------------
