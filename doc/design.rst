@@ -1564,8 +1564,17 @@ alone at full size with the parts kept as units (``tools/synth.tcl`` with
 ``SYNTH_TOP=jl_bf`` and the parts in ``SYNTH_UNITS``). The stage missed its
 cap, most of all in reassembly, where the answer decode onto 1,024 slots,
 the records and the head judged at every entry came to twice the share,
-and in the lanes, at 3.9 cells a stored bit. The reassembly row below
-gives that measurement until the reworked reassembly is synthesized.
+and in the lanes, at 3.9 cells a stored bit. The table gives that
+measurement of the previous design.
+
+The reworked reassembly was synthesized the same way, with ``make synth
+TOP=jl_bf UNITS="jl_bf_pack jl_bf_lanes jl_bf_issue jl_bf_bank jl_bf_reasm
+jl_bf_perr"``, in two of the port layouts of "Reassembly": 66,727 cells
+with eight ports of four banks (stage 373,797) and 76,283 with the count
+tree (stage 380,629). In both, the records, the positive bits and the entry
+counts take about 36,000 cells in flip-flops, their output inverters and
+their load multiplexers, 2.9 cells a stored bit. The first-and-last ports
+now in the RTL have not been synthesized.
 
 The reworked reassembly was estimated at about 50,000 cells: the entry
 counts with the 6-bit decode of each answer port and the per-entry count
