@@ -3,6 +3,7 @@
 on its line, or run each row against its test."""
 
 import argparse
+import collections
 import glob
 import hashlib
 import os
@@ -12,6 +13,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -456,19 +458,67 @@ def stop(signum, _frame):
     os._exit(128 + signum)
 
 
+LOG_HEAD = 64 << 20
+LOG_TAIL = 1 << 20
+
+
+def copy_capped(source, log):
+    """Copy a run's output to its log, keeping the first LOG_HEAD and the last
+    LOG_TAIL bytes. A fault can make a checker fail in every cycle, and the
+    whole output of such a run fills the disk."""
+    written = 0
+    dropped = 0
+    tail = collections.deque()
+    kept = 0
+    while True:
+        chunk = os.read(source, 1 << 16)
+        if not chunk:
+            break
+        if written < LOG_HEAD:
+            part = chunk[: LOG_HEAD - written]
+            log.write(part)
+            written += len(part)
+            chunk = chunk[len(part) :]
+        if chunk:
+            tail.append(chunk)
+            kept += len(chunk)
+            while kept - len(tail[0]) >= LOG_TAIL:
+                kept -= len(tail[0])
+                dropped += len(tail.popleft())
+    if dropped:
+        log.write(f"\n[{dropped} bytes of output left out]\n".encode())
+    for chunk in tail:
+        log.write(chunk)
+
+
+def start_capped(command, log, cwd=None):
+    """Start a command whose output goes to the open log through copy_capped."""
+    reader, writer = os.pipe()
+    process = subprocess.Popen(
+        shlex.split(command),
+        cwd=cwd,
+        stdout=writer,
+        stderr=subprocess.STDOUT,
+        stdin=subprocess.DEVNULL,
+        start_new_session=True,
+    )
+    os.close(writer)
+
+    def drain():
+        copy_capped(reader, log)
+        os.close(reader)
+
+    copier = threading.Thread(target=drain)
+    copier.start()
+    return process, copier
+
+
 def execute(command, folder, log_path, timeout):
     """Exit code of the command, or None when it ran out of time."""
-    with open(log_path, "w") as log:
-        log.write(f"# {command}\n")
+    with open(log_path, "wb") as log:
+        log.write(f"# {command}\n".encode())
         log.flush()
-        process = subprocess.Popen(
-            shlex.split(command),
-            cwd=folder,
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
+        process, copier = start_capped(command, log, cwd=folder)
         RUNNING.add(process)
         try:
             return process.wait(timeout=timeout)
@@ -478,6 +528,7 @@ def execute(command, folder, log_path, timeout):
             return None
         finally:
             RUNNING.discard(process)
+            copier.join()
 
 
 def passed(code, log_path, pass_text):

@@ -2,6 +2,7 @@
 """Run the unit and top-level tests in parallel and summarize the results."""
 
 import argparse
+import collections
 import glob
 import os
 import shlex
@@ -148,18 +149,67 @@ def read_seconds(path):
     return seconds
 
 
+LOG_HEAD = 64 << 20
+LOG_TAIL = 1 << 20
+
+
+def copy_capped(source, log):
+    """Copy a run's output to its log, keeping the first LOG_HEAD and the last
+    LOG_TAIL bytes. A fault can make a checker fail in every cycle, and the
+    whole output of such a run fills the disk."""
+    written = 0
+    dropped = 0
+    tail = collections.deque()
+    kept = 0
+    while True:
+        chunk = os.read(source, 1 << 16)
+        if not chunk:
+            break
+        if written < LOG_HEAD:
+            part = chunk[: LOG_HEAD - written]
+            log.write(part)
+            written += len(part)
+            chunk = chunk[len(part) :]
+        if chunk:
+            tail.append(chunk)
+            kept += len(chunk)
+            while kept - len(tail[0]) >= LOG_TAIL:
+                kept -= len(tail[0])
+                dropped += len(tail.popleft())
+    if dropped:
+        log.write(f"\n[{dropped} bytes of output left out]\n".encode())
+    for chunk in tail:
+        log.write(chunk)
+
+
+def start_capped(command, log, cwd=None):
+    """Start a command whose output goes to the open log through copy_capped."""
+    reader, writer = os.pipe()
+    process = subprocess.Popen(
+        shlex.split(command),
+        cwd=cwd,
+        stdout=writer,
+        stderr=subprocess.STDOUT,
+        stdin=subprocess.DEVNULL,
+        start_new_session=True,
+    )
+    os.close(writer)
+
+    def drain():
+        copy_capped(reader, log)
+        os.close(reader)
+
+    copier = threading.Thread(target=drain)
+    copier.start()
+    return process, copier
+
+
 def run(test, timeout):
     start = time.monotonic()
-    with open(test.log, "w") as log:
-        log.write(f"# {test.command}\n")
+    with open(test.log, "wb") as log:
+        log.write(f"# {test.command}\n".encode())
         log.flush()
-        process = subprocess.Popen(
-            shlex.split(test.command),
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
+        process, copier = start_capped(test.command, log)
         RUNNING.add(process)
         try:
             code = process.wait(timeout=timeout)
@@ -168,6 +218,7 @@ def run(test, timeout):
             process.wait()
             code = None
         RUNNING.discard(process)
+        copier.join()
     test.seconds = time.monotonic() - start
     if code is None:
         test.result = "TIMEOUT"
