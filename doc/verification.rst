@@ -154,9 +154,10 @@ lists is an error and fails the run.
        the edge before it (the status port and the register bus held in the
        first round, the counter memory stalled or free in the others)
    * - t_bank_burst
-     - for each filter bank in turn, back-to-back lookups whose /24 and /32
-       queries all go to that bank, so its queue fills and the reassembly
-       window fills behind it; every answer checked
+     - for each filter bank in turn, back-to-back IPv6 lookups whose /24
+       and /40 queries all go to that bank, two a lookup, so its queue fills
+       and the lanes and reassembly fill behind it. An insert into the bank
+       goes in with each burst, and every answer is checked
    * - t_random_init
      - churn started from random register and RAM contents
    * - t_regs
