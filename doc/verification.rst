@@ -757,7 +757,7 @@ is checked at full size in every simulation. The proofs, their sizes and
 what each leaves out are listed in ``formal/README.rst``.
 
 All proofs are unbounded (PDR or k-induction) except the filter
-reassembly, which is a bounded check of 10 cycles from reset that is not
+reassembly, which is a bounded check of 6 cycles from reset that is not
 shown to reach every state. The relocation engine's property that every
 moved entry stays in one of its two buckets at every write is proved by
 k-induction with helper invariants. A task that does not finish is a
