@@ -10,7 +10,9 @@ $(LARGE_OBJS): override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
 $(LARGE_OBJS): $(VK_PCH_H).slow.gch
 
 # The large files set the length of the build, so they are compiled ahead of
-# the rest. Goals listed first are started first.
+# the rest. Goals listed first are started first. The fast header goes
+# first of all: built as a prerequisite of a large file it would take that
+# file's slow flags, and every other file would then miss it.
 .DEFAULT_GOAL := large-first
 .PHONY: large-first
-large-first: $(LARGE_OBJS) default
+large-first: $(VK_PCH_H).fast.gch $(LARGE_OBJS) default
