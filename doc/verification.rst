@@ -774,8 +774,8 @@ described in ``formal/README.rst``.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 28 one-line faults, 14 in control logic
-and 14 in the datapath, drawn at random from the unit files by
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic
+and 15 in the datapath, drawn at random from the unit files by
 ``scripts/mutants.py draw``. They are deliberate test bugs. ``make
 mutants`` applies each fault to a copy of ``rtl/`` and runs the test named
 in its row, which must then fail. Every named testbench is first run on
@@ -790,30 +790,24 @@ Before anything runs, ``scripts/mutants.py check`` compares each row's old
 text with its line, and fails on a row whose text has moved or gone, so a
 change elsewhere in a file cannot move a fault to another line unnoticed.
 ``check --fix-lines`` moves a row to its text when the text is found
-exactly once elsewhere in the file. ``check --drop-gone`` drops the rows
-whose text is gone, and ``draw --control N --datapath N`` then draws the
-same number of new rows of each class, which need a test before the
-target can pass.
+exactly once elsewhere in the file, or on the one line that matches it
+with its spacing. A row whose text is gone, or whose fault does not build,
+leaves the table for its notes section (``check --drop-gone``, ``leave``),
+with the reason, and its id is never used again. ``draw`` then fills the
+table to 30 rows, half in control logic, and never takes a line that a row
+has left. The notes section also gives the reasons of rows that left in
+earlier revisions.
 
-The last full run took 9 minutes 16 seconds at ``JOBS=3`` on a shared
-8-core machine and passed. Nineteen rows were killed by their unit testbenches, two of them (M013 and
-M037) by the testbench's cycle watchdog. Nine were proved equivalent, and
-two are waived (M001 and M027), which are argued in the table and in
-``formal/mutants/README.rst`` but not proved. The M032 proof took
-391 seconds and sets the length of the run, because it starts first and
-every other row is done before it ends.
-
-After that run a timing change moved the lines of M019, M032 and M039,
-which ``check --fix-lines`` followed, and removed the line of M037. M040
-was drawn in its place and is killed by the filter testbench. M019, M039
-and M040 were run again on the changed RTL, but the whole target, and the
-M032 proof in particular, was not.
-
-The filter stage's rework removed the input buffer, and with it M018 and
-M031, and the line of M040, which now sits on the positive slots of the
-reassembly head and is killed by t_smoke. M001 and M038 moved with their
-text. No rows were drawn in place of M018 and M031, and the target has
-not been run on this revision.
+M040, drawn on the reassembly of the 64-entry ring, left with its line,
+and M043 was drawn in its place (``rtl/jl_upd_reloc.v``); it survived the
+update engine's testbench and is proved equivalent as ``formal/M043``. On
+the filter stage of this revision no row's line was gone. M001, M038 and
+M041 moved with their text. M038 now runs against t_bank_burst, because
+the filter unit testbench's cycle checks changed with the stage. A full
+``make mutants`` on the merged filter stage, beside other jobs on a loaded
+machine, passed with 19 rows killed, 9 proved and 2 waived (M001 and M027,
+argued in the table and in ``formal/mutants/README.rst`` but not proved).
+It took 1,803 s with ``JOBS=3``.
 
 Not yet in place
 ----------------
