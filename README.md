@@ -44,11 +44,14 @@ two-choice cuckoo hash table.
   engine from the length counts and the hash table.
 - One 8 Mbit blocked Bloom filter in 32 banks. Every queried length of a
   lookup, up to all 48, is one query in a stream over 32 lanes, so a lookup
-  costs its query count over 32 issue slots. Two ports a bank, one bank read
-  answers every queued query to the same word, up to two lookups leave a
-  cycle in order, and a lookup identical to the one before it borrows its
-  filter answers. Words carry even parity, and a bad word reads as positive
-  and is repaired from its counters.
+  costs its query count over 32 issue slots. A query's bank comes from the
+  family, the top 21 address bits and the length, so the queries of one
+  lookup share a bank at most twice. Two ports a bank, one bank read
+  answers every queued query to the same word, reassembly counts each
+  entry's open answers and writes positive answers through four ports, up
+  to two lookups leave a cycle in order, and a lookup identical to the one
+  before it borrows its filter answers. Words carry even parity, and a bad
+  word reads as positive and is repaired from its counters.
 - Cuckoo hash table of 8 banks x 16,384 buckets x 4 ways with SECDED. Both
   buckets of a key are read in the same cycle by one of two probe lanes,
   longest length first, and a miss goes straight on to the next length.
@@ -60,7 +63,10 @@ two-choice cuckoo hash table.
 - Filter counters and per-(/16, length) counts in external memory over a
   256-bit AXI4 master, saturating at 15, with counter memory errors
   reported and never leaving a route unreachable.
-- Probe-work credits that bound every lookup to 1,024 cycles.
+- Probe-work credits taken at intake and returned as soon as a length is
+  known not to be probed (a negative filter answer returns its credit when
+  it arrives), which bound the probing queued ahead of a lookup. The
+  1,024-cycle bound is measured, not proved (see Known issues).
 - AXI4-Lite registers, 37 statistics counters, a 16-record error log, an
   interrupt, and a C register header (`include/jl_regs.h`).
 
@@ -119,37 +125,46 @@ the reworked filter stage, measured 99.5% of lines (1,655 of 1,664) and
 ## Measured results
 
 Figures at full size come from `make perf` (the list
-`dv/tests/testlist_perf_full.txt`) on the reworked filter stage, RTL
-revision c76ceb2, except the first failed insert, which is from an earlier
-revision with the same update engine and hash table. The load is 98.2%
-(about 515,000 of 524,288 generated routes placed). Two route tables are
-measured: the first with the length histogram of
+`dv/tests/testlist_perf_full.txt`). The lookup-path lines were run on RTL
+revision 8f04f29, which differs from the final RTL only in the repair
+report register of the filter stage's parity unit, except the first
+table's lookup line, which was run on 335b7ca (the pack logic before its
+adders were rearranged, the same cycles). The /0 walk, insert-rate and
+first-failed-insert lines were not run again; they are from revisions
+c76ceb2 and earlier with the same update engine and hash table. The load
+is 98.2% (about 515,000 of 524,288 generated routes placed). Two route
+tables are measured: the first with the length histogram of
 `dv/tests/cases/route_lengths.txt`, the second shaped like a public table
 (`dv/tests/cases/route_lengths_public.txt`, routes spread over ranked /16s,
-18.3 queried lengths per lookup on average and 46 for 13% of lookups).
-Lookups are offered every cycle and the response channel is always ready;
-LKP_LIMIT is at its default of 24.
+18.1 queried lengths per lookup on average at full size). Lookups are
+offered every cycle and the response channel is always ready; LKP_LIMIT is
+at its default of 24.
 
 | figure | target | first table | public-shaped table | make target (test) |
 |---|---|---|---|---|
-| lookups per cycle, no updates | 0.99 or more | 0.9998 | 0.9285 (missed) | perf (t_perf_lookup) |
-| lookups per cycle, command queue never empty | 0.93 or more | 0.9997 | 0.9223 (missed) | perf (t_perf_update) |
-| hash probes per matching lookup | 1.02 or less | 0.9272 | 0.9453 | perf (t_perf_lookup) |
-| equations (3) and (6) over the same lookups, f of equation (6) / measured f | | 0.9226 / 0.9270 | 0.9235 / 0.9450 | perf (t_perf_lookup) |
-| probes per lookup matched above /16, IPv4 / IPv6 (predicted with the measured f) | | 1.0024 / 1.0071 (1.0023 / 1.0068) | 1.0073 / 1.0461 (1.0076 / 1.0452) | perf (t_perf_lookup) |
-| median latency | 24 cycles or less | 23 | 23 | perf (t_perf_lookup) |
-| 99.9th percentile latency | 64 cycles or less | 25 | 34 | perf (t_perf_lookup) |
-| lookups per cycle while a /0 walk runs, all lookups on one index RAM | 0.93 or more | 0.9474 | | perf (t_walk_rate) |
-| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 772 (IPv6), 499 (IPv4) | | perf (t_eq4_bound) |
-| cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 | | perf (t_insert_rate) |
+| lookups per cycle, no updates | 0.99 or more | 0.9994 | 0.9111 (missed) | perf (t_perf_lookup) |
+| lookups per cycle, command queue never empty | 0.93 or more | 0.9998 | 0.9532 | perf (t_perf_update) |
+| hash probes per matching lookup | 1.02 or less | 0.9274 | 0.9499 | perf (t_perf_lookup) |
+| equations (3) and (6) over the same lookups, f of equation (6) / measured f | | 0.9226 / 0.9273 | 0.9238 / 0.9469 | perf (t_perf_lookup) |
+| probes per lookup matched above /16, IPv4 / IPv6 (predicted with the measured f) | | 1.0027 / 1.0074 (1.0024 / 1.0072) | 1.0077 / 1.0553 (1.0077 / 1.0489) | perf (t_perf_lookup) |
+| median latency | 24 cycles or less | 23 | 24 | perf (t_perf_lookup) |
+| 99.9th percentile latency | 64 cycles or less | 26 | 40 | perf (t_perf_lookup) |
+| lookups per cycle while a /0 walk runs, all lookups on one index RAM | 0.93 or more | 0.9474 (c76ceb2) | | perf (t_walk_rate) |
+| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 669 (IPv6), 501 (IPv4) | | perf (t_eq4_bound) |
+| cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 (c76ceb2) | | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries (earlier revision) | | perf (t_insert_fail) |
 | unloaded latency | 15 cycles for one probe (design) | 15, 18 and 21 for one to three probes; 10 with queried lengths and no probe, 7 without | | test (t_latency) |
-| filter stage alone at the full word count: public-shaped stream, 32-length run, 48-length run | 0.99, 0.5, 0.33 | 0.9941, 0.6817, 0.4577 | | test (unit/bf) |
 
-At reduced sizes in `make test` the public-shaped table gives 0.9979
-lookups per cycle with a median of 23 (`t_perf_lookup 111`). With
-LKP_LIMIT at 128 the full-size rate on that table is the same (0.9325 on
-another seed), so the limit is not what holds it.
+On the public-shaped table the probe-work credits no longer refuse intake
+(452 cycles of 219,525), but intake waited at LKP_LIMIT in 19,021 cycles.
+At full size a lookup on that table gets 3.3 positive filter answers on
+average, because every covering route of a nested table tests positive,
+and reassembly writes positive answers through four ports, so long
+lookups leave the filter stage late (see Known issues). With the bank bits
+of prefix bits 16 to 20 fixed as well (a variant that was measured and not
+kept) the same line gave 0.9188. At reduced sizes in `make test` the
+public-shaped table gives 0.9963 lookups per cycle with a median of 23
+(`t_perf_lookup 111`), where a lookup gets 2.1 positive answers.
 
 Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 727,604
 cells (132,491 registers), of which the filter stage `jl_bf` is 417,601
@@ -190,23 +205,44 @@ have not been run on the reworked filter stage.
 
 ## Known issues
 
-- This is not release 1.0. The filter stage was reworked into one query
-  stream over 32 lanes, and it has not been laid out since (`make pnr-unit
-  UNIT=jl_bf` not run), it is over its cell cap (417,601 cells at full size
-  against 350,000, `make synth`), and the strict synthesis report misses in
-  it by 360 ps on the path from the lane state to the bank room counts.
-  The gate-level checks have not been run on it.
+- This is not release 1.0. The filter stage misses its cell cap and its
+  clock, and its layout on the final RTL has not passed (see the synthesis
+  and layout paragraphs above). Its reassembly was reworked to cut cells
+  (completion counted per entry, positive answers through four ports,
+  records in two stores), which took the stage from 425,070 to about
+  373,000 cells alone at full size, still over the cap of 350,000; the
+  lanes stay at sixteen rows (131,262 cells against a share of 105,000),
+  because fourteen rows lost the filter unit's public-shaped rate (0.9861
+  against 0.99). The synthesis estimate misses by 644 ps inside reassembly,
+  from the turning start bank of the positive ports through the entry
+  counts to the head pointer, and the strict report misses by 345 ps in the
+  pack logic (index answer through the queried-length counts to the entry
+  credit surplus). Both are second attempts at these figures.
 - On the public-shaped route table at full size the lookup rate misses its
-  targets: 0.9285 lookups per cycle without updates (target 0.99) and
-  0.9223 with the command queue never empty (target 0.93), `make perf`
-  lines 207 and 208, listed in `dv/tests/known_issues.txt`. The filter stage
-  alone carries a stream drawn from the same distribution of queried
-  lengths at 0.9941 (`unit/bf`). In `t_perf_lookup 207` intake waited for
-  probe-work credits in 10,516 cycles and at LKP_LIMIT in 4,884 of 215,400:
-  a lookup holds a probe-work credit for every queried length while it is
-  in the filter stage, and with 18 queried lengths per lookup the pool of
-  512, the most that keeps the 1,024-cycle bound, runs short. The same
-  table passes at the reduced size of `make test`.
+  target: 0.9111 lookups per cycle (target 0.99), `make perf` line 207,
+  listed in `dv/tests/known_issues.txt`. The probe-work credits no longer
+  hold intake (452 cycles), but intake waited at LKP_LIMIT in 19,021 of
+  219,525 cycles. In a nested table every covering route tests positive,
+  3.3 positive answers a lookup at full size (2.1 at the reduced size,
+  where the line passes), and the four positive ports of reassembly make
+  long lookups leave the filter stage late. More positive ports, or the
+  full answer decode of the previous reassembly (120,347 cells), would
+  remove that wait. The cycle model behind this round counted false
+  positives only and predicted 0.9955. This is the second attempt at this
+  target. The previous design gave 0.9285.
+- The 1,024-cycle bound of a lookup positive at every length is measured
+  (669 cycles for IPv6 at full size, 785 at the reduced size of
+  `t_eq4_bound 45`), but the argument in doc/design.rst ("Probe-work
+  credits") does not close: its serial sum is 1,151 cycles at the pool of
+  512, and younger work can pass an older lookup at the positive ports, in
+  the issue stage and at a probe retry, and many older lookups of one /16
+  can queue in its banks. The pool stays at 512 for the rate.
+- The filter bank comes from the family, the top 21 address bits and the
+  length. A stream of one /21 whose lookups query a pair of lengths that
+  share a bank ((L, L+16) for L from 17 to 31, or 53 and 64) runs at 0.5
+  lookups per cycle, and the routes of one /21 and length share one bank,
+  so a /21 with very many routes at one length raises that bank's false
+  positives. The targets' random lookups spread both.
 - The median latency target at full offered load is met by limiting the
   lookups in flight (LKP_LIMIT, default 24). At one lookup offered every
   cycle and one response a cycle, a cycle in which the reorder head is late
@@ -221,7 +257,7 @@ have not been run on the reworked filter stage.
   back-pressure meet) are not among them, because adding them to the
   coverage build makes its C++ too large to compile in the time budget.
 - Formal proofs: the reassembly proof of the reworked filter stage is a
-  bounded check of 10 cycles at four entries and eight answer ports; its
+  bounded check of 6 cycles at four entries and eight answer ports; its
   rank mapping is proved for any mask. The relocation property "every moved
   entry stays in one of its two buckets at every write" is proved by
   k-induction (depth 8) with helper invariants, at 16 buckets and a reduced
