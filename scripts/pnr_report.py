@@ -10,6 +10,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
+GROUPS_SHOWN = 8
 
 
 class Missing(Exception):
@@ -49,7 +50,7 @@ def unit_row(unit_dir, unit):
     row = {"unit": unit}
     problems = []
     if not unit_dir.is_dir():
-        for name in ("rtl", "size", "slack", "paths", "record", "drc_file", "lec", "time"):
+        for name in ("rtl", "size", "slack", "paths", "groups", "record", "drc_file", "lec", "time"):
             row[name] = None
         return row, [f"not run (no {unit_dir})"]
 
@@ -113,6 +114,15 @@ def unit_row(unit_dir, unit):
         return found
 
     take("paths", watched)
+
+    # failing path groups, worst first within each corner and side
+    def failing_groups():
+        if not signoff_log.is_file():
+            return []
+        text = read_text(signoff_log)
+        return re.findall(r"^signoff group (\S+) (setup|hold) (\S+) (\d+) (.+)$", text, re.M)
+
+    take("groups", failing_groups)
 
     # routing and router checks from the sign-off run record
     record_path = unit_dir / "signoff.json"
@@ -222,6 +232,14 @@ def main():
         ))
         for name, slacks in (row["paths"] or {}).items():
             notes.append(f"{unit}: path {name} slack (ps) " + ", ".join(slacks))
+        shown = {}
+        for corner, side, slack, endpoints, pair in row["groups"] or []:
+            shown[(corner, side)] = shown.get((corner, side), 0) + 1
+            if shown[(corner, side)] <= GROUPS_SHOWN:
+                notes.append(f"{unit}: {corner} {side} {slack} ps at {endpoints} endpoints, {pair}")
+        for (corner, side), count in sorted(shown.items()):
+            if count > GROUPS_SHOWN:
+                notes.append(f"{unit}: {count - GROUPS_SHOWN} more {corner} {side} groups in signoff.log")
         for problem in problems:
             notes.append(f"{unit}: {problem}")
         failed = failed or bool(problems)

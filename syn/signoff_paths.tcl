@@ -61,3 +61,49 @@ proc watch_port_path {name port_pattern register_pattern} {
 if {$::env(DESIGN_NAME) eq "jl_rob"} {
   watch_port_path head_merge {prb_rob*} {u_out.*}
 }
+
+# failing paths by group
+# When a corner misses, the worst path of every pair of start and end groups
+# is printed as "signoff group <corner> <side> <ps> <endpoints> <from> -> <to>",
+# so a unit that misses shows every kind of path that needs work and not only
+# the worst few endpoints. Bus and instance indices are folded to [*], and the
+# pin of a register is dropped.
+proc path_group {pin} {
+  set name [get_full_name $pin]
+  regsub {/(D|CLK|RESETN|SETN|Q|QN)$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  regsub {\$_[A-Z0-9_]+_$} $name {} name
+  return $name
+}
+
+proc report_failing_groups {corner side delay} {
+  set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 50000 \
+    -endpoint_path_count 1 -slack_max 0]
+  set worst [dict create]
+  set count [dict create]
+  foreach path $ends {
+    set key "[path_group [get_property $path startpoint]] -> [path_group [get_property $path endpoint]]"
+    set slack [get_property $path slack]
+    dict incr count $key
+    if {![dict exists $worst $key] || $slack < [dict get $worst $key]} {
+      dict set worst $key $slack
+    }
+  }
+  set rows {}
+  dict for {key slack} $worst {
+    lappend rows [list $slack [dict get $count $key] $key]
+  }
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row slack endpoints key
+    puts [format "signoff group %s %s %.2f %d %s" $corner $side $slack $endpoints $key]
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  if {[worst_slack -max -corner $corner] < 0} {
+    report_failing_groups $corner setup max
+  }
+  if {[worst_slack -min -corner $corner] < 0} {
+    report_failing_groups $corner hold min
+  }
+}
