@@ -56,9 +56,9 @@ Lookup path
 
 A request is accepted when lookups are enabled, fewer than ``LKP_LIMIT``
 lookups are in flight (accepted and not yet answered, at most the 128
-reorder slots), the filter stage has query and entry credits, the
-probe-work pool holds the family's candidate count (16 or 48) and the cycle
-is not held for the engine. The slot is the request's sequence number
+reorder slots), the filter stage has query and entry credits, at
+least 48 probe-work credits are free whatever the family, and the cycle is
+not held for the engine. The slot is the request's sequence number
 modulo 128, and the tag and family are written into ``jl_rob`` at
 acceptance, so neither travels down the pipe.
 
@@ -68,8 +68,12 @@ The front end is fixed-latency and never stalls. The cycle after acceptance
 ``jl_req`` computes the filter part (hash bits 52:0) for all 48 candidate
 lengths with one prefix-XOR network. H3 is linear, so the hash at length L
 is a fixed term for (family, L) XOR the running XOR of the seed rows of the
-set prefix bits among the first L. The descriptor reaches ``jl_bf`` in the
-same cycle as the index result.
+set prefix bits among the first L. The seed matrix fixes the filter-bank
+bits of most rows, so the bank of a candidate length depends only on the
+family, the top 21 prefix bits kept by the length and the length (see "Bank
+choice" under "Filter stage"), and
+the network needs nothing special for that. The descriptor reaches ``jl_bf``
+in the same cycle as the index result.
 
 ``jl_bf`` turns every queried length of the lookup into one query and
 puts the queries of all lookups into one stream over 32 lanes, longest
@@ -114,17 +118,147 @@ accepted.
 Probe-work credits
 ~~~~~~~~~~~~~~~~~~
 
-A lookup reserves 16 (IPv4) or 48 (IPv6) credits at acceptance. ``jl_bf``
-returns ``reserved - popcount(mask)`` two cycles after the lookup arrives
-(later when the carry of "Reassembly" holds credits back) and
-``popcount(mask) - popcount(positives)`` when it releases the lookup (all
-that remain when it goes to ``jl_rob``). ``jl_prb`` returns one per probe
-and the lookup's remaining positive lengths when it ends. The pool,
-``PROBE_POOL`` (default 512, and never above 512 because a larger write
-stores 512), bounds the probing queued ahead of any lookup, which keeps a
-lookup positive at every length under 1,024 cycles. A larger pool would let
-more IPv6 lookups positive at all 48 lengths queue ahead, and the bound
-would no longer hold.
+A probe-work credit stands for one hash-table probe that a lookup may still
+make. A lookup reserves 16 (IPv4) or 48 (IPv6) credits at acceptance, one
+for every length it could probe, and each credit comes back as soon as it
+is known that its length will not be probed, or when it is. Intake needs at
+least 48 free credits whatever the family, as for the filter credits, and
+reset leaves the whole pool free.
+
+``jl_bf`` returns the surplus over the queried lengths (``reserved -
+popcount(mask)``), one credit for each query that tests negative, and a
+follower's queried count less its positive lengths at its release, all on
+``bf_req_pcredit_ret``. The cycles are given under "Credits" in "Filter
+stage". ``jl_prb`` returns one credit three cycles after each bank grant
+and the positive lengths left unprobed three cycles after the lookup's
+result, on ``prb_req_pcredit_ret``. A lookup thus holds a credit for every
+queried length whose answer is still out and every positive length it has
+not probed yet, and, until its surplus is back, for every length its index
+entry does not list. A follower has no answers of its own, so it holds its
+leader's queried count until it is released.
+
+``jl_req`` adds both ports into its headroom in the cycle they arrive, and
+takes them out of ``req_outstanding_q`` a cycle later through
+``req_ret_q``. The headroom is ``PROBE_POOL - 48 - req_outstanding_q +
+req_ret_q`` plus the two ports, and ``req_credit_ok_q`` registers whether it
+still covers this cycle's reservation, so a credit on a port in cycle c
+serves an acceptance in cycle c+1. Every register on this loop holds each
+reservation a cycle longer, which costs about 32 credits of the pool at one
+lookup a cycle with half of them IPv6. Both ports come from registers, and
+the register part of the 14-bit sum forms while the 9-bit sum of the ports
+settles. In the synthesis of ``jl_req`` alone with the port budgets (the
+synthesis step of ``make pnr-unit UNIT=jl_req``, ideal clocks without
+buffering), the path from the ports to ``req_credit_ok_q`` has 166 ps of
+slack. With the ports through ``req_ret_q`` first, the worst path into that
+register had 4 ps, from ``csr_lkp_enable``. The ports carry at most 127 + 255 credits a cycle, and
+every return belongs to a lookup that reserved it at least six cycles
+before, so ``req_outstanding_q`` never goes below zero however many
+sources inside ``jl_bf`` share the 7-bit port and its carry.
+
+For example, an IPv6 lookup accepted in cycle a whose index entry lists 20
+lengths, one of them positive, gives back 28 credits for an acceptance in
+a+7, 19 for its negative answers from a+11 on when the filter stage is
+idle, and the last one with its probe.
+
+The pool bounds the probing that can be ahead of a lookup. Take a lookup X,
+IPv6 and positive at all 48 lengths, accepted in cycle a among lookups like
+it with 128 in flight (``LKP_LIMIT`` at 128), as in ``t_eq4_bound``. X is
+accepted only with 48 credits free, so the older lookups hold at most
+``PROBE_POOL - 48`` credits in cycle a (credits on the ports and in
+``req_ret_q`` are already free). A lookup probes only a length whose credit
+it still holds and never gets a credit back, so the older lookups make at
+most ``PROBE_POOL - 48`` probes after a, and have at most that many
+positive answers still to pass reassembly. The new accounting only makes a
+lookup hold fewer credits for the same work, so the same pool admits more
+lookups but no more probing. Younger lookups reach ``jl_prb`` after X,
+because the filter stage releases in order. In X's lane the pick takes the
+oldest ready slot, the bypass is used only when no slot is ready, and at
+the banks the older of the two lane requests goes first. So in every cycle
+in which X's next probe waits, an older probe is granted, or the engine
+takes a bank ahead of both lanes, which it does at most once in 17 cycles
+(after ``JL_HOLD_WAIT``). With the probe lanes at their worst rate, one
+probe a cycle for both lanes together because every pair of requests
+overlaps, the time from acceptance to X's result entering ``jl_rob`` is at
+most the sum below, with P for ``PROBE_POOL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+     - at P = 512
+   * - acceptance to ``jl_prb`` with nothing ahead (front end 4, filter
+       stage 6)
+     - 10
+     - 10
+   * - older positive answers through the four positive ports of
+       reassembly, four a cycle
+     - (P - 48) / 4
+     - 116
+   * - X's own answers, at most six in one bank (two of lengths 21 to 64,
+       see "Bank choice", and the four lengths 17 to 20), each waiting at
+       most 32 cycles for a positive port when every bank holds a positive
+       answer
+     - 192
+     - 192
+   * - older probes, one a cycle, with the engine's cycles among them
+     - (P - 48) x 17 / 16
+     - 493
+   * - X's probes, three cycles each (grant, read, decision)
+     - 144
+     - 144
+   * - X's arrival to its first request through the pick, and each retry
+       back through the pick
+     - 5 + 47 x 4
+     - 193
+   * - the engine's cycles among X's grants
+     - 3
+     - 3
+   * - total
+     - 542 + (P - 48) x 21 / 16
+     - 1,151
+
+The terms add work that in fact overlaps (older lookups probe while later
+ones pass the filter stage), so the sum is well above what a run gives:
+``t_eq4_bound`` 205 (``make perf``) measured 772 cycles for IPv6 at 512
+with the old accounting, and ``t_eq4_bound`` 45 (``make test``), a stream
+of one address positive at every length with ``LKP_LIMIT`` at 128,
+measured 785 cycles at the reduced table size. At a pool of 512 the sum
+is 1,151 cycles, over the bound. Taken as a serial sum it would allow a
+pool of about 415, and the cases below lower that further.
+
+The sum is not a proof in any case, because younger work can get ahead of
+X without holding any of the credits counted above, and because some
+terms are short. These cases are known:
+
+* In ``jl_prb`` the request register takes a retry ahead of the spare and
+  the hash stage, whatever their ages. When X's retry finds the register
+  held by another lookup's ungranted request, X goes back through the pick,
+  and the lookups already past it (at most five) keep their retry priority
+  until they end or go back themselves. Some of them can be younger than X.
+* The positive ports of reassembly take answers in the order of a turning
+  start bank, not by age, so a younger lookup's positive answer can be
+  taken ahead of an older one.
+* The issue stage orders the lane heads from the lane of the oldest query
+  upward, not by age, so a younger query in a lane that drained early can
+  reach a bank ahead of an older query in a lane that waited.
+* With the bank choice every query of one /16 and length goes to one bank.
+  With ``LKP_LIMIT`` at 128, 127 older lookups of X's /16 that query two of
+  X's lengths each keep 254 queries in X's banks while holding only 254
+  credits, which costs X about 270 cycles in the filter stage where the
+  table counts 116, and the same credits can then delay X again as probes.
+  A serial sum with this term holds the bound only up to a pool of about
+  364.
+* The engine can take one of X's banks ahead of both lanes every 17 cycles
+  while X probes, about 19 times rather than 3, and a probe that reads a
+  corrected entry takes one more cycle, up to 48 for X.
+
+None of these has shown in a run. Age order at the positive ports, the
+issue stage and the retry, and a filter-stage term argued with the overlap
+of the two phases, would close them. We keep the pool at 512, because the
+cycle model loses rate at smaller pools (0.9916 lookups a cycle at 448 on
+the public-shaped table with the bank choice), and list the gap as a known
+issue.
 
 Lookups in flight
 ~~~~~~~~~~~~~~~~~
@@ -142,18 +276,201 @@ We limit the lookups in flight for the latency at full load. With a lookup
 offered every cycle and the response channel always ready, the block takes
 one lookup a cycle and releases one a cycle in order. Every cycle in which
 the reorder head is not ready adds a lookup to the backlog, and only a cycle
-in which intake is refused takes one away. The credit pools of the filter
-stage almost never refuse intake. With the 128 slots as the only bound the
-backlog keeps growing, and the median latency becomes the running maximum
-of the lookups' own latencies. ``t_perf_lookup`` 102 measured a median of 27
-cycles that way, with the 99th and 99.9th percentiles also at 27, against
-the target of 24. With at most N lookups in flight and one leaving a cycle,
-a lookup spends about N cycles in the block, and a slow lookup at the head
-now refuses intake instead of lengthening the queue. The limit thus trades
-rate for latency. At 24, ``t_perf_lookup`` 102 runs at 0.9998 lookups a
-cycle with a median of 23 cycles, and line 111 (the public-shaped table) at
-0.9979 with a median of 23. At 22 line 111 dropped to 0.989 lookups a
-cycle, below the target of 0.99, and at 26 the medians were 25.
+in which intake is refused takes one away. With the 128 slots as the only
+bound the backlog keeps growing, and the median latency becomes the running
+maximum of the lookups' own latencies. ``t_perf_lookup`` 102 measured a
+median of 27 cycles that way, with the 99th and 99.9th percentiles also at
+27, against the target of 24. With at most N lookups in flight and one
+leaving a cycle, a lookup spends about N cycles in the block, and a slow
+lookup at the head refuses intake instead of lengthening the queue. The
+limit thus trades rate for latency. Where the lookups' own latencies often
+reach the limit, the median at full load sits one below it. At 24, ``t_perf_lookup`` 102 runs at 0.9998
+lookups a cycle with a median of 23 cycles, and line 111 (the public-shaped
+table at the reduced size) at 0.9979 with a median of 23. At 22 line 111
+dropped to 0.989 lookups a cycle, and at 26 the medians were 25.
+
+At full size the public-shaped table runs at 0.9285 (``make perf``,
+``t_perf_lookup`` 207), with intake refused for probe-work credits in 10,516
+of 215,400 cycles and at ``LKP_LIMIT`` in 4,884. We estimated the new
+accounting and other limits and pools with a cycle model of the lookup
+path. The model is a design estimate written for this purpose, not a make
+target, and it is not in the repository. It holds the front end's four
+cycles, the filter stage as described under "Filter stage" (pack, 32 lanes
+of 16 rows, issue by lane parity with the room count a cycle late, 32 banks
+that read and answer one query a cycle, 64 entries, in-order release of two
+a cycle), the two probe lanes (bypass, pick of the oldest ready lookup,
+retry, request register, bank grant with the older request first, three
+cycles a probe), in-order release from ``jl_rob`` with the slot returned two
+cycles after the response, and the three credit pools with the register
+stages of their returns. Lookups are IPv4 or IPv6 with equal chance, as the
+performance tests draw them. Their counts of queried lengths come from the
+per-family histograms that the table builder prints for each full-size
+table (the command of ``make queried-lengths``, seed 1, run for both
+tables). Queries go to random banks, 0.3% of negative queries test
+positive, and 85% of lookups times the family's share of routes above /16
+match above /16 with one probe. Latency is counted as ``t_perf_lookup``
+counts it, which is one cycle more than the count of interface.rst, because
+the testbench scores a response half a cycle after its handshake. Against
+the old accounting at 24 and 512 the model gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured (``make perf``)
+     - model
+   * - public-shaped table: lookups a cycle
+     - 0.9285 (``t_perf_lookup`` 207)
+     - 0.9234
+   * - cycles refused for probe-work credits, per 200,000 lookups
+     - 10,516
+     - 10,557
+   * - cycles refused at ``LKP_LIMIT``
+     - 4,884
+     - 6,039
+   * - median, 99.9th percentile (cycles)
+     - 23, 34
+     - 23, 34
+   * - first table: lookups a cycle, median, 99.9th percentile
+     - 0.9998, 23, 25 (``t_perf_lookup`` 201)
+     - 0.9997, 23, 25
+   * - filter stage alone: public-shaped stream, 32-length run, 48-length
+       run (in the model ``LKP_LIMIT`` 128 and a pool that never runs short)
+     - 0.9941, 0.6817, 0.4577 (``unit/bf``)
+     - 0.9959, 0.6892, 0.4621
+
+The model refuses about a quarter more cycles at ``LKP_LIMIT`` than the
+RTL, so its rates on the public-shaped table lean low by about 0.005. The
+results below are for 200,000 lookups a run, with the new accounting as
+given under "Credits" in "Filter stage" and ``jl_req`` counting the ports
+at once, unless the row says otherwise. The setting is ``LKP_LIMIT`` and
+``PROBE_POOL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - public: lookups a cycle
+     - public: refused at limit / credits / filter
+     - public: median, 99.9th
+     - first: lookups a cycle
+     - first: median, 99.9th
+   * - old accounting, 24, 512
+     - 0.9234
+     - 6,039 / 10,557 / 0
+     - 23, 34
+     - 0.9997
+     - 23, 25
+   * - new accounting, ports through ``req_ret_q`` first, 24, 512
+     - 0.9330
+     - 13,259 / 1,038 / 58
+     - 24, 36
+     - 0.9998
+     - 23, 25
+   * - 24, 512
+     - 0.9335
+     - 13,827 / 285 / 136
+     - 24, 35
+     - 0.9996
+     - 23, 25
+   * - 26, 512
+     - 0.9604
+     - 7,616 / 381 / 248
+     - 25, 36
+     - 1.0000
+     - 25, 25
+   * - 28, 512
+     - 0.9778
+     - 3,701 / 493 / 349
+     - 27, 36
+     - 1.0000
+     - 26, 26
+   * - 32, 512
+     - 0.9925
+     - 500 / 556 / 455
+     - 31, 38
+     - 1.0000
+     - 27, 27
+   * - 24, 384
+     - 0.9152
+     - 4,714 / 13,806 / 0
+     - 23, 34
+     - not run
+     - not run
+   * - 24, 448
+     - 0.9334
+     - 11,463 / 2,789 / 10
+     - 24, 34
+     - not run
+     - not run
+   * - 24, 448, ports through ``req_ret_q`` first
+     - 0.9293
+     - 8,524 / 6,690 / 1
+     - 23, 34
+     - not run
+     - not run
+   * - 24, 640
+     - 0.9332
+     - 14,036 / 0 / 278
+     - 24, 36
+     - not run
+     - not run
+   * - 24, 512, two answers a bank a cycle
+     - 0.9743
+     - 5,070 / 163 / 49
+     - 23, 33
+     - not run
+     - not run
+   * - 26, 512, two answers a bank a cycle
+     - 0.9887
+     - 1,996 / 210 / 72
+     - 25, 33
+     - not run
+     - not run
+   * - 24, 512, a lookup's queries in distinct banks
+     - 0.9955
+     - 863 / 40 / 0
+     - 23, 29
+     - 1.0000
+     - 22, 23
+   * - 25, 512, a lookup's queries in distinct banks
+     - 0.9976
+     - 442 / 43 / 0
+     - 24, 29
+     - 1.0000
+     - 23, 23
+   * - 24, 448, a lookup's queries in distinct banks
+     - 0.9916
+     - 625 / 1,069 / 0
+     - 22, 28
+     - not run
+     - not run
+
+The new accounting all but ends the refusals for credits, but the refusals
+at ``LKP_LIMIT`` take their place, and the public-shaped table stays near
+0.933. Counting the ports at once in ``jl_req`` is worth little at 512 but
+keeps a smaller pool from costing rate (0.9334 against 0.9293 at 448). A
+higher limit buys rate only with latency, because the median stays one
+below the limit: 0.9925 at 32 with a median of 31. No limit gives both 0.99
+and a median of 24 on that table, and a pool above 512 gains nothing. What
+holds the rate is the latency of the long lookups (13% query 46 lengths).
+Their queries go to random banks, several of them to the same bank, and a
+bank answers one a cycle, so such a lookup is several cycles slower than a
+short one even on an idle stage, and at full load its queries also wait
+behind other lookups'. With a lookup's queries in distinct banks (at most
+two a bank for 48 lengths) the model meets both targets on both tables at
+24: 0.9955 with a median of 23 and a 99.9th percentile of 29 on the
+public-shaped table, and 1.0000 with 22 and 23 on the first. Two answers a
+bank a cycle are not enough on their own (0.9743 at 24).
+
+We therefore keep ``LKP_LIMIT`` at 24 and ``PROBE_POOL`` at 512. At 25 the
+median on the public-shaped table would be 24, with no margin. The filter
+stage must cut the bank contention among a lookup's own queries, for
+example by choosing a query's bank from the family, the /16 and the length,
+and its word from the full hash, which puts the lengths of one lookup in
+different banks. "Bank choice" and "Sizing" under "Filter stage" describe
+that choice and estimate its cost in false positives (the routes of one
+/21 at one length share a bank). The counter layout does not change.
 
 The tests of the 1,024-cycle bound (``t_eq4_bound`` and ``t_probe_pool``)
 set ``LKP_LIMIT`` to 128, because the most work queues ahead of a lookup
@@ -987,6 +1304,91 @@ lane issues its head on its own as soon as the head's bank takes it. So a
 query that waits for a busy bank holds back only the later queries of its
 own lane, and the other 31 lanes go on.
 
+Bank choice
+~~~~~~~~~~~
+
+The filter bank of a query is taken from its family, its length and the top
+21 bits of its prefix as far as the length keeps them, so that the queries
+of one lookup go to different banks. The seed matrix fixes the bank columns
+(hash bits 4:0) of 50 of its 72 rows: the rows of prefix bits 21 to 63 are
+zero there, the rows of length bits 0 to 4 hold the identity, and the rows
+of length bits 5 and 6 hold 16 and 5. The family row and the 21 rows of
+prefix bits 0 to 20 keep their programmed bank bits. Every queried length
+(17 to 64) keeps the whole /16 in the key, so
+
+.. code-block:: text
+
+   bank = T(family, prefix bits 0 to min(L, 21) - 1) XOR f(L)
+   f(L) = L[4:0] XOR (L[5] ? 16 : 0) XOR (L[6] ? 5 : 0)
+
+where ``T`` is the H3 bank hash of the family and those prefix bits. The
+word and the six bit positions still come from all 72 rows, so one H3 hash
+of the full key still gives bank, word and bits. ``interface.rst`` ("Key
+and hash") lists the fixed rows.
+
+The queries of a lookup at lengths 21 to 64 all have the same ``T``, which
+we call ``T21``. ``f`` maps the lengths as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lengths
+     - ``f(L)``
+   * - 17 to 31
+     - 17 to 31
+   * - 32
+     - 16
+   * - 33 to 47
+     - 17 to 31 (``L - 16``)
+   * - 48
+     - 0
+   * - 49 to 63
+     - 1 to 15 (``L - 48``)
+   * - 64
+     - 5
+
+The IPv4 lengths 17 to 32 get 16 distinct values, so an IPv4 lookup puts at
+most one of its queries of length 21 or more in a bank. The IPv6 lengths
+share a value in the pairs ``(L, L + 16)`` for ``L`` from 17 to 31 and in
+the pair (53, 64), sixteen pairs in all. A lookup that queries every length
+from 21 to 64 therefore puts two queries in each of the banks ``T21 XOR 21``
+to ``T21 XOR 31`` and ``T21 XOR 5``, and one in each of the others. The
+heavy IPv6 lengths of the public-shaped table (48, 32, 44, 40, 36, 29, 56
+and 64) go to ``T21 XOR`` 0, 16, 28, 24, 20, 29, 8 and 5, all different.
+With ``f(L) = L[4:0]`` the pairs were ``(L, L + 32)``, and a stream of one
+/16 querying both 32 and 64 ran at 0.5 lookups a cycle. With random banks a
+46-length lookup put three to five queries into some bank, and that bank's
+one answer a cycle set the lookup's time in the stage.
+
+The lengths 17 to 20 keep only part of prefix bits 16 to 20, so each has
+its own ``T``, which differs from ``T21`` by the bank bits of the rows of
+its cleared prefix bits that are set in the address. Such a query lands in
+a bank unrelated to the lookup's other queries, unless those bits of the
+address are zero. This is the price of the spread below. A lookup that
+queries some of the lengths 17 to 20 can put one more query into a bank
+that already has one or two, and at worst all four into one bank that
+already has two. For
+example, an IPv4 lookup with ``T21 = 5`` that queries 24 and 22 uses banks
+29 and 19, and its query of 20 uses bank 17 when address bit 20 is clear and
+``17 XOR b`` otherwise, where ``b`` is the bank bits of row 43.
+
+Lookups of different /21s have unrelated ``T21``, so across lookups the
+queries still meet the banks at random. Lookups of one /21 use the same
+banks for their lengths of 21 or more, one query a lookup in each of those
+lengths' banks and two where both lengths of a pair are queried. A stream
+of lookups of a single /21 that queries both lengths of a pair is
+therefore held to 0.5 lookups a cycle by that bank. The lookup rate
+targets are set for lookups spread over many /16s, as the performance tests
+draw them. Nothing in the filter stage changes for this. ``jl_csr`` holds
+the fixed bits as constants, and ``jl_req``, ``jl_prb`` and ``jl_upd`` all
+hash with its ``csr_seed``, so they agree on every key.
+
+The bank bits of rows 43 to 47 spread the routes of one /16 and length of
+21 or more over the banks by prefix bits 16 to 20. The default seed has
+them linearly independent, so the 32 values of those bits give 32
+different ``T21`` for one /16. A programmed seed should keep them so.
+Otherwise the spread is smaller, but the answers do not change.
+
 Packing
 ~~~~~~~
 
@@ -1069,6 +1471,63 @@ whatever the other lanes do. Returning a credit when a query issues would
 not be safe: a lane stuck behind a busy bank could be handed more queries
 than it holds, while the count over all lanes stayed within the pool.
 
+Probe-work credits. A lookup that arrives in cycle t (``idx_bf_valid``)
+has reserved ``R`` probe-work credits (16 for IPv4, 48 for IPv6), and ``Q``
+is the count of its queried lengths (0 for an uncorrectable entry). In the
+filter stage it holds credits only for its unanswered queries and its
+positive answers, and every credit comes back to ``jl_req`` exactly once,
+either from ``jl_bf`` or from ``jl_prb``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - credits
+     - returned
+     - on ``bf_req_pcredit_ret`` in
+   * - ``R - Q``, the surplus
+     - by ``jl_bf``, counted from the mask
+     - t+2
+   * - one per negative answer
+     - by ``jl_bf``, counted over the 32 answer registers
+     - c+2, where c is the cycle the answer is in its bank's answer
+       register
+   * - one per positive answer of a lookup sent to ``jl_prb``
+     - by ``jl_prb``, one per probe and the rest when the lookup ends
+     - never
+   * - ``Q - P`` of a follower, where ``P`` is the count of positive
+       lengths it takes from its leader (0 when it goes to ``jl_rob``)
+     - by ``jl_bf``, at release
+     - r+2, where r is the cycle it leaves the ring (the cycle before it
+       is in the release register)
+
+A lookup that is not a follower and goes to ``jl_rob`` has had every
+query answered negative, so it has nothing left to return at release, and
+one that goes to ``jl_prb`` hands its positive answers on as the probe
+work of its positive lengths. A follower issues no query, so it holds
+``Q``, its leader's queried count, until its release. An uncorrectable
+entry and a mask with none of the family's lengths give ``Q = 0``, so
+such a lookup returns its whole reservation at t+2, whether it is bypassed
+or not.
+
+In each cycle the output register takes the pack's surplus, the
+registered count of the previous cycle's negative answers, the returns of
+the release register and the carry, and the port carries their sum up to
+127. Three returns of one cycle can exceed that (48 + 32 + 2 x 48), and the
+excess waits in the carry, wide enough for the whole pool, so the port is
+never early and a credit is late only while the sum is above 127. A reset
+clears the carry, the count and every pool together.
+
+For example, an IPv6 lookup A arrives at t with 10 queried lengths in 10
+different banks, and an identical lookup B, a follower, arrives at t+1.
+Both reserve 48. The port carries 38 at t+2 for A and 38 at t+3 for B. A's
+answers are in the answer registers at t+4, nine negative and one
+positive, and the positive one gets a port in that cycle. A and B leave
+the ring together at t+4, both for ``jl_prb`` with the same positive
+length. At t+6 the port carries 9 for A's negative answers and 9 for B
+(``Q - P = 10 - 1``), 18 in all, and ``jl_prb`` returns A's and B's last
+credit with their probes. Had all ten answers been negative, both would
+go to ``jl_rob`` and the port would carry 10 + 10 at t+6.
+
 Lanes
 ~~~~~
 
@@ -1077,6 +1536,30 @@ stream order, and offers its head to the issue stage. An empty lane offers
 its pack register query directly, so a query can issue in the cycle after
 it was packed. The lanes also compute the oldest position, from their head
 positions, registered, and the credit return from its advance.
+
+The row of a query follows from its stream position: position ``n`` is held
+in row ``(n / 32) mod BF_LANE_ROWS`` of lane ``n mod 32``, because every
+position of the stream is used and each lane is written in order from row
+0 after reset. The two queries a lane takes in one cycle therefore go to
+two adjacent rows, one even and one odd. We keep the rows as an even and an
+odd half, and each lane swaps its pair once, by the parity of its write
+row, so that every row is loaded from one source only. This takes the
+two-way choice out of all 16 rows and leaves one in front of each half.
+
+The head row is selected by the one-hot read pointer alone, and the
+lane's empty flag then picks between that row and the pack register, so
+the empty flag loads one two-way choice a bit rather than every row. Each
+lane also keeps the bank of its head row in a register of its own (five
+bits), loaded at the end of each cycle from the row that will be read next,
+or from the pack register when that row is being written. The issue stage
+orders the heads by these registers and the pack register's bank bits, and
+the full head is needed only for the staging register.
+
+The lanes keep 16 rows although they are over their cell share. With 14
+rows and 448 query credits the filter unit testbench (``dv/unit/bf``, run
+by ``make test``, with its query credit constant set to 448 for the run)
+gave 0.9861 lookups a cycle on the public-shaped stream, below the 0.99
+target, while the 32- and 48-length runs stayed at 0.67 and 0.45.
 
 Issue
 ~~~~~
@@ -1095,6 +1578,12 @@ always moves on. The oldest position is registered, so after it moves the
 order starts from the old lane for one cycle, and the new oldest query
 comes first a cycle later.
 
+A port's valid bit does not wait for the lane that wins it. Port ``p``
+of bank ``b`` is valid when any head of parity ``p`` goes to bank ``b`` and
+the bank has room for two, or room for one and the first head at the bank
+is of parity ``p``. The order decides only which lane feeds the port and is
+popped.
+
 A bank's two ports serve fixed halves of the lanes, so a bank whose two
 heads are both in even lanes takes one of them a cycle. The cycle model
 shows a loss of 0.002 lookups a cycle from this against two ports open to
@@ -1105,7 +1594,13 @@ The stage keeps a room count per bank (0 to ``BF_QDEPTH``), less the
 queries issued and plus the entry the bank freed, which reaches it one
 cycle late. Because the count also holds the staged queries and that late
 entry, a bank queue is never offered more than it can hold, and the
-checker asserts that it never holds more than ``BF_QDEPTH``.
+checker asserts that it never holds more than ``BF_QDEPTH``. The count
+register lags by one cycle: it takes off the ports staged in the cycle
+before, which are in the staging register, and the room a cycle decides
+on is that register less those ports. Both come from registers, so the
+grants of the cycle load only the staging register and the lane pops, and
+the room is the same, cycle by cycle, as with a count that took the grants
+at once.
 
 Bank
 ~~~~
@@ -1116,15 +1611,28 @@ incoming one when none waits) gives the word, and every waiting or incoming
 query for that word becomes read. The RAM is addressed straight from this
 pick, so a query that finds its bank idle is read in the cycle it arrives.
 The read word (65 bits with parity) is tested in the next cycle and also
-kept in the bank's held-word register. Each cycle the bank answers its
-lowest-numbered read query, by selecting the six bits of the word (RAM
-output in the first cycle of a group, held word after) and ANDing them; a
-bad parity makes the answer positive. An answer is (valid, positive, tag),
-registered at the bank, and its entry is freed. The bank may read when at
-most one read query remains to be answered, so a new word reaches the
-tester only after the previous group is done. A bank answers one query a
-cycle, which matches the one word it reads a cycle, and coalescing saves
-reads and RAM power rather than answer slots.
+kept in the bank's held-word register. The bank answers its lowest-numbered
+read query in every cycle in which its answer register is free, by
+selecting the six bits of the word (RAM output in the first cycle of a
+group, held word after) and ANDing them; a bad parity makes the answer
+positive. An answer is (valid, positive, tag), registered at the bank, and
+its entry is freed when it is answered.
+
+Reassembly takes every negative answer in the cycle it is in the answer
+register, but writes positive answers through only four ports (see
+"Reassembly"). A positive answer stays in the answer register until
+reassembly takes it, and the register is free in a cycle in which it holds
+no answer, a negative one, or a positive one that is taken in that cycle.
+While it waits, the bank answers nothing else and its entries stay queued.
+
+The bank may read when no read query remains, or when one remains and the
+answer register is free in that cycle, so the last query of a group is
+answered in the read cycle and a new word reaches the tester only after the
+previous group is done. A bank answers one query a cycle, which matches the
+one word it reads a cycle, and coalescing saves reads and RAM power rather
+than answer slots. A positive answer that waits for a port costs its bank
+a cycle for each cycle it waits. The port pick works on the answer
+registers and reaches the bank's RAM enable through a few gates.
 
 An engine write takes the RAM in a cycle in which the bank does not read,
 or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
@@ -1132,17 +1640,113 @@ writes every word of every bank and blocks reads while it runs. A write
 never changes a group that has been read, because its answers come from
 the held word.
 
+Engine writes
+~~~~~~~~~~~~~
+
+The engine's write request goes to one of 32 banks, and its data would
+otherwise drive the write data pins of every filter RAM from one input.
+``jl_bf`` therefore registers a write before any bank sees it. Each bank
+has its own copy of the word address and data. In a cycle in which
+``upd_bf_wr_req`` is high, no initialisation runs, no write of the stage is
+pending or in progress and the cycle is not the one after
+``bf_upd_wr_done``, the copy of bank ``upd_bf_wr_bank`` is loaded and the
+write becomes pending. The other copies keep their old contents, so each
+copy drives only its own RAM, and the bank's parity tree, which is formed
+from the copy, ends at the pins of that RAM alone. With a copy shared by
+four banks, synthesis shares the parity tree too, and its last gate drove
+the parity pins of eight macros (-789 ps in the strict report). A request level is thus loaded once, even
+when it is still up in the cycle after ``done``, and a new request that
+rises in that cycle is loaded in the next one.
+
+From the next cycle the pending write is offered to its bank, which takes
+it as described under "Bank": in a cycle in which it does not read, or at
+once when it has waited ``JL_HOLD_WAIT`` (16) cycles, counted from the
+first pending cycle. ``bf_upd_wr_done`` is high for one cycle, two cycles
+after the cycle in which the RAM is written. For a request that rises in
+cycle a at an idle bank, the RAM is written in a+1 and ``done`` is high in
+a+3, one cycle later than a write taken straight from the request. The
+request stays up until ``done``, so the word is written inside the request
+level, as the quiet interval of "Identical lookups" and the engine's fence
+require, and ``done`` still means that the RAM holds the new word.
+
+Initialisation uses the same copies. ``upd_bf_init_req`` starts a run that
+writes word 0 to the last word of every bank, one word a cycle. In each
+cycle of the run every copy holds the address of that cycle and zero data,
+and every bank takes it at once as an urgent write, which also blocks its
+reads. The RAM pins therefore see only the copies, never a choice between
+the copies and zero. ``bf_upd_init_done`` follows the last write by two
+cycles, as before. A write request that arrives during initialisation waits
+for it to end.
+
 Reassembly
 ~~~~~~~~~~
 
 Reassembly is a ring of 64 entries of sixteen slots in arrival order. A
 lookup takes ``span`` adjacent entries, allocated in the pack register
-cycle, and its first entry holds the lookup's record. Every entry holds a
-pending and a positive bit per slot, and the pending bits of the lookup's
-``k`` slots are set at allocation. The 32 answer ports clear pending bits
-and set positive bits through a decode of their tags. A lookup is complete
-when none of its entries has a pending slot, counting this cycle's answers,
-so a lookup can leave in the cycle its last answer arrives.
+cycle, and its record goes into a record store. Every entry holds a count
+of its unanswered slots and a positive bit per slot. At allocation the
+lookup's entry ``j`` (from 0) gets the count ``min(16, k - 16j)``, or 0 for
+a follower and a lookup with no query, and its sixteen positive bits are
+cleared. A lookup is complete when the counts of all its entries are zero,
+counting this cycle's answers, so a lookup can leave in the cycle its last
+answer arrives.
+
+Answers. In every cycle each entry's count goes down by the number of this
+cycle's answers to it that count, which is a 6-bit decode of the entry part
+of each answer port's tag and a count over the 32 ports for each entry. A
+negative answer counts in the cycle it is in its bank's answer register.
+Positive answers are rare (about one per probed lookup, plus false
+positives at about 0.003 per query), so they are written through four
+positive ports, which any bank can use. The banks are ordered from a start
+bank that moves on by one every cycle. Ports 0 and 1 take the first and the
+last positive answer in that order, and ports 2 and 3 the first and the
+last of the other positive answers, each found by a prefix OR over the 32
+answer registers. A port sets the positive bit of its
+answer's tag and lets the answer count. A positive answer that gets no port
+stays in its bank (see "Bank") and counts only in the cycle its bit is
+written, so a lookup is never complete with a positive bit still to come.
+The start bank comes round to every bank within 32 cycles, so a waiting
+answer gets a port within 32 cycles. Up to four positive answers of a
+cycle never wait, whatever their banks, so an unloaded lookup with up to
+four positive lengths keeps the latency of "Latency". A fifth positive
+answer in a cycle waits, and its lookup is released one cycle later for
+each cycle it waits. A word with bad parity makes every query of its group
+positive, and a lookup positive at every length (the worst case of the
+1,024-cycle bound) sends 48 positive answers. Such lookups pass at four
+positive answers a cycle, well above the one probe a cycle of each probe
+lane that takes them.
+
+Ports tied to a fixed group of banks were tried first, and then ports
+that ranked every positive answer by a saturated count of the ones ahead
+of it. In the synthesis of ``jl_bf`` described under "Cell budget",
+reassembly came to 66,727 cells with eight ports of four banks and to
+76,283 with the count tree, whose path from the answer registers to the
+head pointer missed the clock by 730 ps. With two positive
+answers of an unloaded lookup in one group, the lookup left a cycle late,
+which ``t_latency`` 20 shows for four ports of eight banks. On the small
+public-shaped table of ``t_perf_lookup`` 111 (``BF_WORD_AW`` 6) about 2.3
+queries of each lookup test positive, and the waits lowered the rate to
+0.978 lookups a cycle at ``LKP_LIMIT`` 24 (target 0.99) with four ports of
+eight banks and to 0.9975 with eight ports of four banks. A port for every
+bank gave 0.9983.
+
+Records. A lookup's record holds its context (family, prefix, short match
+and uncorrectable flag, 92 bits), its queried mask (48), its follower bit
+and its span, 143 bits in all. ``k``, the group counts of the
+positive-length stage and the lookup's queried count are all functions of
+the mask and the follower bit, and are computed again at release. The
+reorder slot is not stored either. Lookups arrive with consecutive slots,
+so a register holds the head's slot, loaded from the arriving lookup when
+the ring is empty and advanced by the number of lookups released, and the
+lookup after the head has the next slot. The
+records are kept in two stores of 32, the even and the odd lookups in the
+order they were stored, each with a write pointer and a one-hot read
+pointer. The head lookup and the one after it are always in different
+stores, so each store needs one 32-way read select, where one store of 64
+records would need two 64-way selects. The ring holds at most 64 lookups,
+because each takes at least one entry, so neither store can overflow. A
+head-parity bit tells which store holds the head, and it changes when one
+lookup is released and stays when two are.
 
 Release. Arrival is one lookup a cycle, so release must be able to run
 faster, or every cycle in which the head waits for an answer would be lost
@@ -1154,33 +1758,34 @@ port (``bf_prb0_*`` for even slots, ``bf_prb1_*`` for odd ones), and
 ``jl_rob`` takes lookups with no positive length on two ports split the
 same way (``bf_rob0_*`` and ``bf_rob1_*``). Each lookup therefore has its
 own port whatever the other one does, and the pair leaves whenever both are
-complete. Every entry is judged
-as if it were the head (complete, any positive slot, and the same for the
-lookup that starts after its span), so the release, the ports and the pair
-are single-bit selects by the head pointer, and both possible next head
-pointers are summed before the pair is known.
+complete. The head's first entry is a one-hot pointer into the ring, and
+the first entry of the lookup after it is that pointer turned by the
+head's span. Each entry's zero flag, and the flags of the two entries
+after it, are selected by these pointers, as are the positive bits of the
+three entries from each pointer (masked by the span), so the release, the
+ports and the pair are single-bit selects, and both possible next head
+pointers are formed before the pair is known.
 
 A lookup with no positive slot goes to ``jl_rob`` from the release
 register. A lookup with a positive slot takes one more stage: the release
 register holds its positive slots in rank order (three entries of
-sixteen), and the positive-length stage of its port computes the ranks of
-its queried mask again and sets bit ``i`` of ``bf_prb*_pos`` when length
+sixteen) and its queried mask, and the positive-length stage of its port
+counts the queried lengths in each group of eight, sums the counts of the
+groups above each group, and sets bit ``i`` of ``bf_prb*_pos`` when length
 ``17 + i`` is queried and the slot of its rank is positive. Storing the
-ranks of every lookup instead would cost 288 bits an entry. A follower takes
-the positive lengths of the lookup released just before it, which is its
-leader, and goes to the other probe port or, with its leader, to
+ranks of every lookup instead would cost 288 bits a record. A follower
+takes the positive slots of the lookup released just before it, which is
+its leader, and goes to the other probe port or, with its leader, to
 ``jl_rob``; when the leader is released in the same cycle or is still in
 its positive-length stage, the follower takes the value that stage
-produces. The release register cycle returns ``popcount(mask) -
-popcount(positive slots)`` probe-work credits for each lookup sent to
-``jl_prb`` and ``popcount(mask)`` for one sent to ``jl_rob`` (a follower
-uses its leader's positives), and the span of each released lookup as entry
-credits. With two releases and an arrival a cycle can return up to 144
-probe-work credits, more than ``bf_req_pcredit_ret`` carries (127), and the
-excess goes out in later cycles from a carry register wide enough for the
-whole pool. The release ports carry different slots
-in a cycle, and ``jl_rob`` stores each result by slot, so a lookup sent to
-``jl_rob`` may arrive a cycle before an older one sent to ``jl_prb``.
+produces. A lookup with no query that is not a follower and arrives at an
+empty ring goes to the release register in its allocation cycle and takes
+no record. The release
+ports carry different slots in a cycle, and ``jl_rob`` stores each result
+by slot, so a lookup sent to ``jl_rob`` may arrive a cycle before an older
+one sent to ``jl_prb``. The release register returns the span of each
+released lookup as entry credits, and a follower's probe-work credits as
+given in "Credits".
 
 Identical lookups
 ~~~~~~~~~~~~~~~~~
@@ -1338,13 +1943,111 @@ stored bit in the lanes and 8 in the bank queues, so their sizes trade
 rate against the cell cap. We take two ports a bank by lane parity,
 six-entry queues, sixteen lane rows and 64 entries of sixteen slots.
 
+Bank load. Because every route of one /21 and length sits in one bank (see
+"Bank choice"), a busy /21 raises the route load of its bank and with it
+its false-positive rate. A false positive costs one hash-table probe,
+which compares the full key, so the answer never changes, only the work. We
+estimated the cost on the public-shaped table with a script that is not a
+make target and not in the repository. It draws the full-size table as the
+table builder does (``route_lengths_public.txt`` with its spread lines, 70%
+nesting, 98.2% of 524,288 routes placed), gives each route above /16 its
+bank from the default seed matrix, and takes each bank's false-positive rate
+as that of 4,096 64-bit words with six bits a route and Poisson word loads.
+It then draws 30,000 lookups as ``t_perf_lookup`` does (either family with
+equal chance, 85% under an installed route of the family) and predicts
+their probes per matching lookup with equation (3), as ``t_perf_lookup``
+does (see ``verification.rst``). That counts a false positive only for a
+query longer than the lookup's match, because the probes go longest first
+and stop at the match, so a positive below it costs nothing. The same
+script also gives the bank from the /16 alone (rows 43 to 47 fixed at zero
+and ``f(L) = L[4:0]``) for comparison. Three draws of the table gave the
+loads, and the first draw the lookup figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - random bank
+     - bank from /16 and length
+     - bank from /21 and length
+   * - routes above /16 per bank (mean about 15,660): busiest
+     - mean
+     - 1.48 to 1.69 times the mean
+     - 1.06 to 1.10 times the mean
+   * - false-positive rate of the busiest bank
+     - 0.00325
+     - 0.0119 to 0.0181
+     - 0.0039 to 0.0045
+   * - false-positive rate of the least loaded bank
+     - 0.00325
+     - 0.0016 to 0.0018
+     - 0.0027 to 0.0029
+   * - false-positive rate per negative query, over the drawn lookups
+     - 0.00325
+     - 0.00346
+     - 0.00326
+   * - hash probes per matching lookup, predicted
+     - 0.9438
+     - 0.9453
+     - 0.9438
+   * - mean of a lookup's largest count of queries in one bank
+     - (not estimated)
+     - 1.28
+     - 1.77
+   * - the same, over the 69% of lookups that query a length of 17 to 20
+     - (not estimated)
+     - 1.50
+     - 2.20
+
+With the bank from the /16 the busiest banks were those of the largest IPv6
+/16s, whose /48s alone hold 4,000 to 9,000 routes. Prefix bits 16 to 20
+spread those over 32 banks, so the false-positive cost is now that of
+random banks. The queries a cycle of the busiest bank were not estimated
+again.
+
+The price is the own contention of the lengths 17 to 20. A lookup of the
+public-shaped table that queries any of them (69% on the first draw) has on
+average 2.20 queries in its fullest bank, against 1.50 when only its
+lengths of 21 or more are counted, and every further query in one bank
+adds a cycle to the lookup's time in the stage (see "Latency"). Over all
+lookups the mean rises from 1.28 to 1.77. The total load on the banks does
+not change. The cycle model above drew its banks at random and was not run
+again for this choice. The rate and the median with it will come from
+``t_perf_lookup`` and ``t_perf_update`` (``make perf``).
+
+A /16 with very many routes at one length was the worst case of the bank
+from the /16. An IPv4 /16 can hold 65,536 /32s. The same script with such a
+/16 in place of 65,536 other routes of the public-shaped table (one draw)
+put 78,951 routes in one bank with the bank from the /16, which tests
+positive for 35% of its negative queries, and 52% of the lookups had a
+query there. The predicted probes per matching lookup were 1.007. Counting
+a false positive for every query in that bank, whether or not it is longer
+than the lookup's match, gives 1.18 instead on the same draw. That count
+overstates the work, because the lookups of the dense /16 itself match at
+/32 and most queries of the others are not longer than their match. With
+the bank from the /21 the same table puts at most 16,510 routes in a bank
+(1.05 times the mean, rate 0.0039) and predicts 0.9474 probes per matching
+lookup, against 0.9473 with random banks.
+
+The worst case is now one /21 with very many routes at one length. An IPv4
+/21 holds at most 2,048 /32s, which a bank carries easily. An IPv6 /21 can
+hold far more, and a table of only IPv6 /48s under one /21 would put every
+route in one bank, where every query would test positive, with its counters
+saturated. Answers stay correct, because each positive is a probe that
+compares the full key. Only lookups of that /21 or of the others whose
+queries share the bank pay the extra probes, and the probe-work credits and
+the 1,024-cycle bound already allow every queried length to be positive
+(``t_eq4_bound``). The hash table is not affected, because its bank and
+bucket bits come from the full key.
+
 Latency
 ~~~~~~~
 
 An unloaded lookup takes 6 cycles from ``idx_bf_valid`` to
-``bf_prb0_valid`` or ``bf_prb1_valid`` when no two of its queried words share a bank, and one
-more cycle for each further query in one bank. A lookup whose queries all
-test negative reaches ``bf_rob0_valid`` or ``bf_rob1_valid`` in 5, and one with no query in 2.
+``bf_prb0_valid`` or ``bf_prb1_valid`` when no two of its queried words
+share a bank, and one more cycle for each further query in one bank. A
+lookup whose queries all test negative reaches ``bf_rob0_valid`` or
+``bf_rob1_valid`` in 5, and one with no query in 2.
 
 .. list-table::
    :header-rows: 1
@@ -1360,8 +2063,8 @@ test negative reaches ``bf_rob0_valid`` or ``bf_rob1_valid`` in 5, and one with 
    * - t+3
      - test, answer register
    * - t+4
-     - reassembly update and release, release register (``bf_rob0_*``, ``bf_rob1_*`` out
-       of it at t+5)
+     - reassembly update and release, release register (``bf_rob0_*``,
+       ``bf_rob1_*`` out of it at t+5)
    * - t+5
      - positive lengths, output register
    * - t+6
@@ -1388,7 +2091,16 @@ Full queues
    * - bank queue (6)
      - the lane head waits
    * - answers (1 a bank)
-     - the bank does not read until at most one answer remains
+     - the bank does not read until at most one answer remains and its
+       answer register is free
+   * - positive ports (4, open to every bank)
+     - the positive answer stays in its bank's answer register, and the
+       bank answers nothing else until a port takes it
+   * - record stores (2 x 32)
+     - never overflow: each stored lookup takes at least one of the 64
+       entries, and the stores take even and odd lookups in turn
+   * - probe-work return (127 a cycle)
+     - the excess waits in the carry
    * - repair report (1 a bank, queue of 4)
      - the word is reported again at its next read
    * - error log (1 a cycle)
@@ -1423,10 +2135,19 @@ measured cost of the previous design's parts (its input buffer took 3.7
 cells a stored bit, a four-entry bank 1,840 cells, a 48-way select of 53
 bits about 1,560 cells). The measured column is the synthesis of ``jl_bf``
 alone at full size with the parts kept as units (``tools/synth.tcl`` with
-``SYNTH_TOP=jl_bf`` and the parts in ``SYNTH_UNITS``). The stage misses its
+``SYNTH_TOP=jl_bf`` and the parts in ``SYNTH_UNITS``). The stage missed its
 cap, most of all in reassembly, where the answer decode onto 1,024 slots,
 the records and the head judged at every entry came to twice the share,
-and in the lanes, at 3.9 cells a stored bit.
+and in the lanes, at 3.9 cells a stored bit. The reassembly row below
+gives that measurement until the reworked reassembly is synthesized.
+
+The reworked reassembly was estimated at about 50,000 cells: the entry
+counts with the 6-bit decode of each answer port and the per-entry count
+over 32 ports (about 12,000), the 1,024 positive bits and their ports
+(about 6,000), 64 records in two stores of 32 with one read select each
+(about 27,000), and the release register with two positive-length stages
+(about 6,000). The counts per entry replace a decode of 32 tags onto 1,024
+slots, and the two stores replace two 64-way selects of 190-bit records.
 
 .. list-table::
    :header-rows: 1
@@ -1437,17 +2158,19 @@ and in the lanes, at 3.9 cells a stored bit.
      - main cost
    * - pack
      - 65,000
-     - 44,774
-     - ranks, compaction of the hashes into rank order and the turn by w,
-       pack register of 64 queries and the record
+     - 41,881
+     - ranks and gaps, step within the groups, pack register of 48 hashes
+       and the record, group step and turn by w into the lanes
    * - lanes
      - 105,000
-     - 125,964
-     - 32 x 16 x 63 bits, two writes and one read a lane, oldest position
+     - 120,089
+     - 32 x 16 x 63 bits in even and odd halves, two writes and one read a
+       lane, head bank registers, oldest position
    * - issue
      - 40,000
-     - 49,687
-     - order of 32 heads, 64 ports x 16 sources x 58 bits, staging
+     - 50,567
+     - order of 32 heads, heads cleared by the order, 64 ports x 16 sources
+       x 58 bits by bank, staging
    * - banks (32)
      - 75,000
      - 78,500
@@ -1456,8 +2179,9 @@ and in the lanes, at 3.9 cells a stored bit.
    * - reassembly
      - 55,000
      - 120,347
-     - 64 x 16 slots, 32 answer ports decoded onto 1,024 slots, 64 lookup
-       records, release of two, two positive-length stages
+     - entry counts and 32 answer ports decoded onto 64 entries, 1,024
+       positive bits through four ports, 64 records in two stores, release
+       of two, two positive-length stages
    * - parity and top
      - 10,000
      - 5,697
@@ -1742,8 +2466,9 @@ lookup adds 3 cycles. A lookup with no positive length spends one cycle in
 cycles, or 7 when its index entry has no mask bit set. ``t_latency``
 (``make test``) measured 15, 18 and 21 cycles for one, two and three probes
 and 7 and 10 cycles without a probe, for both families. The previous filter
-stage took one cycle less for a lookup that probes. The probe and release rows are also checked cycle by
-cycle by the unit testbenches ``dv/unit/prb`` and ``dv/unit/rob``.
+stage took one cycle less for a lookup that probes. The probe and release
+rows are also checked cycle by cycle by the unit testbenches
+``dv/unit/prb`` and ``dv/unit/rob``.
 
 .. list-table::
    :header-rows: 1
@@ -1884,6 +2609,58 @@ buffers meets the clock by 76 ps. The cell counts include the RAM macros of
 the unit. ``jl_bf`` is over its cap of 350,000 cells. Its pack path, which
 missed in the previous design's layout, ends at the pack register now. The
 strict miss of the issue stage's room counts has not been laid out.
+
+Synthesis of ``jl_bf`` alone at full size with the port budgets of
+``syn/jl.sdc`` (the synthesis script ``tools/synth.tcl`` with the settings
+of ``make synth``, ``SYNTH_TOP=jl_bf`` and ``jl_bf_pack``, ``jl_bf_lanes``,
+``jl_bf_issue``, ``jl_bf_reasm`` and ``jl_bf_perr`` in ``SYNTH_UNITS``)
+gives these worst slacks for the front end of the filter stage, before and
+after the changes of "Packing", "Lanes", "Issue" and "Engine writes". The
+strict figures are on ideal clocks without buffering, and the estimate is
+the synthesis tool's own estimate of the layout. The whole of ``jl_bf``
+came to 423,802 cells (74,725 registers), against 424,210 before. The
+figures for ``req_bf_*`` and the engine write data come from timing the
+written netlist again with the same constraints; the others are the
+script's own reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - strict before (ps)
+     - strict after (ps)
+     - estimate after (ps)
+   * - lane state to the issue stage (room counts before, staging after)
+     - -256
+     - +86
+     - not among the four worst register paths, the fourth at +31
+   * - ``idx_bf_mask`` through the pack logic to its register
+     - -489
+     - -411 (to the stream position register)
+     - +54 (+41 to the probe-work surplus)
+   * - ``req_bf_*`` through the pack logic
+     - -287
+     - +30
+     - not among the worst four
+   * - engine write data to the RAM pins
+     - -523
+     - +486
+     - not among the worst four
+   * - pack register through the group step and turn to the lane rows
+     - (no such path)
+     - -70
+     - not among the worst four
+   * - group credits of the lanes into ``bf_req_qcredit_ret``
+     - (not read)
+     - (not among the worst)
+     - +22
+
+The pack logic still misses the strict report. Its count of the queried
+lengths comes out of a chain of full adders about 700 ps after the port,
+and the stream position, the entry pointer and the credit surpluses add to
+it in the same cycle. The paths of ``jl_bf_perr`` (-139 ps strict, -173 ps
+by the estimate, to ``bf_upd_perr_*``) and of reassembly (-267 ps strict)
+are not part of this change.
 
 Resets and errors
 -----------------

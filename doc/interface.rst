@@ -405,8 +405,12 @@ either order.
      - RW
      - 512
      - bits 10:0; probe-work credits. A write of a value above 512 stores
-       512, and values below 48 act as 48. Change it only while LOOKUP_EN
-       is 0 and no lookup is in flight
+       512, and values below 48 act as 48. A write may come at any time
+       and applies to intake from the second cycle after it is performed.
+       A pool written below the credits held by lookups in flight holds
+       intake until enough of them have come back. The 1,024-cycle bound
+       is stated for a pool that has not changed since the oldest lookup
+       in flight was accepted
    * - 0x02C
      - FCNT_BASE
      - RW
@@ -434,7 +438,8 @@ either order.
      - SEED_DATA0
      - RW
      - row 0
-     - write: stage bits 31:0; read: bits 31:0 of the selected row
+     - write: stage bits 31:0; read: bits 31:0 of the selected row as
+       used, fixed bank bits included
    * - 0x048
      - SEED_DATA1
      - RW
@@ -481,10 +486,13 @@ either order.
 A commit to SEED_DATA2 is refused with SLVERR, and the seeds are unchanged,
 unless LOOKUP_EN and UPDATE_EN are both 0 and ENGINE_BUSY is 0. The reset
 value of the seed matrix is a fixed table, readable through the window.
+In the rows whose bank bits are fixed (see "Key and hash") a commit ignores
+the written bits 4:0, and the window reads back the fixed values.
 SEED_ROW values 72 to 127 select no row: the data registers read 0 and a
 commit is ignored with OKAY.
 Changing a seed makes the table contents undefined until the next
-initialisation.
+initialisation, and the answers of lookups still in flight at the commit
+are undefined as well.
 
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
@@ -754,6 +762,48 @@ of seed row ``i``. The 87 hash bits are used as follows.
    * - 86:73
      - bucket in bank B (low HT_BUCKET_AW bits)
 
+The filter-bank bits (hash bits 4:0) of most seed rows are fixed, so that
+the bank of a key depends only on its family, its top 21 prefix bits (as far
+as its length keeps them) and its length. The other bits of every row are
+programmed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed rows
+     - key bits
+     - bits 4:0 of the row
+   * - 0 to 42
+     - prefix bits 21 to 63 (key bits 42:0)
+     - 0
+   * - 43 to 47
+     - prefix bits 16 to 20 (key bits 47:43)
+     - programmed
+   * - 48 to 63
+     - prefix bits 0 to 15 (``top16``, key bits 63:48)
+     - programmed
+   * - 64 to 68
+     - length bits 0 to 4
+     - row ``64 + i`` holds ``1 << i``
+   * - 69
+     - length bit 5
+     - 16 (``5'b10000``)
+   * - 70
+     - length bit 6
+     - 5 (``5'b00101``)
+   * - 71
+     - family
+     - programmed
+
+The filter bank of a key of length ``L`` from 16 to 64 is therefore
+``T XOR f(L)``. ``T`` is the XOR of bits 4:0 of row 71 (when the family is
+IPv6) and of the rows 43 to 63 of the set key bits, where the key has every
+prefix bit from ``L`` on cleared, so ``T`` is the same for every length of
+21 or more. ``f(L)`` is ``L[4:0] XOR (L[5] ? 16 : 0) XOR (L[6] ? 5 : 0)``.
+Routes of one family, length and top ``min(L, 21)`` prefix bits are all in
+one bank. Of the lengths 17 to 64, only the pairs ``L`` and ``L + 16`` for
+``L`` from 17 to 31, and 53 with 64, have the same ``f(L)``.
+
 Where things are stored
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -880,6 +930,15 @@ and 2 entry credits when its answers are complete. Intake therefore stalls
 on filter credits only when many queries wait for busy filter banks or many
 lookups of many lengths are in flight, and each such cycle is counted at
 0x134.
+
+Probe-work credits, PROBE_POOL of them, bound the hash-table probes that can
+be queued ahead of a lookup. A request is accepted only when at least 48 are
+free. An IPv4 lookup then holds 16 and an IPv6 lookup 48, one for each
+length it could probe. Those for lengths that its index entry does not list
+are free again seven cycles after acceptance, one comes back for each
+queried length that tests negative in the filter, and the rest come back as
+the lookup probes and when it ends. Each cycle refused for them is counted
+at 0x130.
 
 Unloaded latencies are counted from the acceptance cycle (``s_lkp_tvalid``
 and ``s_lkp_tready`` both high) to the first cycle of ``m_rsp_tvalid``, with

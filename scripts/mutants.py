@@ -21,8 +21,15 @@ HEADER = (
     "# of rtl/ and must make the named test fail. rtl/ itself never holds them.\n"
     "# A fault that no test can see names its proof of equivalence (formal/<id>,\n"
     "# formal/mutants/miters.tsv) instead, or is waived with the reason in its note.\n"
+    "# Rows are only added by scripts/mutants.py draw. A row leaves only when its\n"
+    "# line is gone or its fault does not build, and goes to the notes at the end\n"
+    "# with the reason. Its id and line are never drawn again.\n"
 )
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
+LEFT_HEADER = "# Rows that left the table: id, file, line, class, old text and reason\n"
+LEFT = "# left"
+LEFT_COLUMNS = ["id", "file", "line", "class", "old", "reason"]
+TABLE_SIZE = 30
 NO_TEST = "-"
 WAIVED = "waived"
 MAX_WAIVED = 2
@@ -43,6 +50,7 @@ SEED = b"juneau-lpm mutants"
 TEST_LISTS = ["dv/tests/testlist.txt", "dv/tests/testlist_perf.txt"]
 UNIT_PASS = "PASS"
 TOP_PASS = "TEST PASSED"
+SECONDS = "scripts/test_seconds.tsv"
 
 CONTROL_NAMES = re.compile(
     r"valid|ready|req|ack|done|state|cnt|count|credit|ptr|full|empty|busy|hold|"
@@ -155,12 +163,20 @@ def classify(code):
 # table
 
 def read_table(path):
+    """The live rows and the notes of the rows that left."""
     rows = []
+    left = []
     if not os.path.isfile(path):
-        return rows
+        return rows, left
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.rstrip("\n")
+            if line.startswith(LEFT + "\t"):
+                fields = line.split("\t")[1:]
+                if len(fields) != len(LEFT_COLUMNS):
+                    sys.exit(f"{path}:{number}: expected {len(LEFT_COLUMNS)} fields after '{LEFT}'")
+                left.append(dict(zip(LEFT_COLUMNS, fields)))
+                continue
             if not line or line.startswith("#"):
                 continue
             fields = line.split("\t")
@@ -169,16 +185,34 @@ def read_table(path):
             if len(fields) != len(COLUMNS):
                 sys.exit(f"{path}:{number}: expected {len(COLUMNS)} columns")
             rows.append(dict(zip(COLUMNS, fields)))
-    return rows
+    ids = [row["id"] for row in rows + left]
+    repeated = sorted({name for name in ids if ids.count(name) > 1})
+    if repeated:
+        sys.exit(f"{path}: ids used twice: {' '.join(repeated)}")
+    return rows, left
 
 
-def write_table(path, rows):
+def write_table(path, rows, left):
     os.makedirs(os.path.dirname(path), exist_ok=True)
     with open(path, "w") as handle:
         handle.write(HEADER)
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+        if left:
+            handle.write("\n" + LEFT_HEADER)
+            for note in left:
+                handle.write("\t".join([LEFT] + [str(note[column]) for column in LEFT_COLUMNS]) + "\n")
+
+
+def leave_note(row, reason):
+    note = {column: row[column] for column in LEFT_COLUMNS if column in row}
+    note["reason"] = " ".join(reason.split())
+    return note
+
+
+def id_number(name):
+    return int(name[1:])
 
 
 # draw
@@ -228,8 +262,8 @@ def random_source(path):
 
 
 def draw(args):
-    rows = read_table(args.table)
-    taken = {(row["file"], normalize(row["old"])) for row in rows}
+    rows, left = read_table(args.table)
+    taken = {(row["file"], normalize(row["old"])) for row in rows + left}
     found = candidates()
     if not found:
         sys.exit("no candidate lines in the unit files")
@@ -245,11 +279,19 @@ def draw(args):
         check=True,
     ).stdout.split()
 
-    wanted = {"control": args.control, "datapath": args.datapath}
+    # by default the table is filled to its size, half of it in control logic
+    live = {kind: sum(1 for row in rows if row["class"] == kind) for kind in ("control", "datapath")}
+    wanted = {
+        "control": args.control if args.control is not None else max(0, TABLE_SIZE // 2 - live["control"]),
+        "datapath": args.datapath if args.datapath is not None else max(0, TABLE_SIZE // 2 - live["datapath"]),
+    }
+    if not any(wanted.values()):
+        print(f"{args.table} holds {len(rows)} rows, {live['control']} in control logic; nothing drawn")
+        return 0
     used = {name: 0 for name, _ in OPERATORS}
     order = [name for name, _ in OPERATORS]
     operators = dict(OPERATORS)
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = 1 + max((id_number(row["id"]) for row in rows + left), default=0)
     added = 0
     for key in shuffled:
         path, number, text, code, applicable = found[key]
@@ -281,7 +323,7 @@ def draw(args):
         added += 1
         if not any(wanted.values()):
             break
-    write_table(args.table, rows)
+    write_table(args.table, rows, left)
     print(f"{added} rows added to {args.table}")
     if any(wanted.values()):
         print(f"short of lines: {wanted}")
@@ -305,12 +347,16 @@ def place(row):
     if not matches:
         return "gone", None
     if len(matches) > 1:
-        return "ambiguous", matches
+        # lines that differ only in spacing, such as an aligned reset value
+        exact = [number for number in matches if lines[number - 1].strip() == row["old"].strip()]
+        if len(exact) != 1:
+            return "ambiguous", matches
+        matches = exact
     return "moved", matches[0]
 
 
 def check(args):
-    rows = read_table(args.table)
+    rows, left = read_table(args.table)
     kept = []
     problems = 0
     changed = False
@@ -325,7 +371,13 @@ def check(args):
             print(f"{label}: old text is at line {where}")
             problems += 1
         elif state == "gone" and args.drop_gone:
-            print(f"{label}: old text gone, row dropped ({row['class']})")
+            print(f"{label}: old text gone, row left the table ({row['class']})")
+            reason = f"old text gone from {row['file']}"
+            if not os.path.isfile(row["file"]):
+                reason = f"{row['file']} removed"
+            if args.reason:
+                reason += f" ({args.reason})"
+            left.append(leave_note(row, reason))
             changed = True
             continue
         elif state == "gone":
@@ -336,9 +388,27 @@ def check(args):
             problems += 1
         kept.append(row)
     if changed:
-        write_table(args.table, kept)
-    print(f"{len(kept)} rows, {problems} not on their line")
+        write_table(args.table, kept, left)
+    control = sum(1 for row in kept if row["class"] == "control")
+    print(f"{len(kept)} rows, {control} in control logic, {problems} not on their line")
     return 1 if problems else 0
+
+
+def leave(args):
+    """Move rows to the notes with the reason, for a fault that does not build."""
+    rows, left = read_table(args.table)
+    unknown = sorted(set(args.ids) - {row["id"] for row in rows})
+    if unknown:
+        sys.exit(f"not in the table: {' '.join(unknown)}")
+    kept = []
+    for row in rows:
+        if row["id"] in args.ids:
+            left.append(leave_note(row, args.reason))
+            print(f"{row['id']} {row['file']}:{row['line']}: left the table")
+        else:
+            kept.append(row)
+    write_table(args.table, kept, left)
+    return 0
 
 
 # run
@@ -373,6 +443,19 @@ def find_test(name, args):
     return None
 
 
+RUNNING = set()
+
+
+def stop(signum, _frame):
+    """Take the simulations and proofs down with the runner."""
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def execute(command, folder, log_path, timeout):
     """Exit code of the command, or None when it ran out of time."""
     with open(log_path, "w") as log:
@@ -386,12 +469,15 @@ def execute(command, folder, log_path, timeout):
             stdin=subprocess.DEVNULL,
             start_new_session=True,
         )
+        RUNNING.add(process)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+        finally:
+            RUNNING.discard(process)
 
 
 def passed(code, log_path, pass_text):
@@ -417,7 +503,7 @@ def apply(row, folder):
     return None
 
 
-def run_row(row, args, baseline):
+def run_row(row, args):
     started = time.monotonic()
     folder = os.path.join(args.out, row["id"])
     log_path = os.path.join(folder, "test.log")
@@ -432,8 +518,6 @@ def run_row(row, args, baseline):
     if test is None:
         return "no-test", f"unknown test {row['test']}", started
     proof = row["test"].startswith(PROOF)
-    if not proof and not baseline.get(row["test"], False):
-        return "baseline-fails", f"{row['test']} fails without the fault", started
 
     shutil.copytree("rtl", os.path.join(folder, "rtl"))
     for name in os.listdir("."):
@@ -464,7 +548,7 @@ def run_row(row, args, baseline):
 
 
 def run(args):
-    rows = read_table(args.table)
+    rows, _ = read_table(args.table)
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
@@ -474,36 +558,62 @@ def run(args):
         print("0 passed, 0 failed")
         return 1
     os.makedirs(args.out, exist_ok=True)
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
-    # Every test must pass on the unchanged RTL, or a kill proves nothing.
+    # Every test must pass on the unchanged RTL, or a kill proves nothing. The
+    # baselines run beside the rows, and a row whose test fails without the
+    # fault is marked once both are done.
     def base(name):
-        test = find_test(name, args)
-        if test is None:
-            return name, None
         log_path = os.path.join(args.out, f"baseline_{name.replace('/', '_')}.log")
+        test = find_test(name, args)
         code = execute(test[0], ".", log_path, args.timeout)
         good = code is not None and passed(code, log_path, test[2])
         print(f"baseline {name}: {'PASS' if good else 'FAIL'}  {log_path}", flush=True)
-        return name, good
+        return good
 
-    names = sorted({row["test"] for row in rows if row["test"] not in (NO_TEST, WAIVED) and not row["test"].startswith(PROOF)})
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baseline = {name: good for name, good in pool.map(base, names) if good is not None}
+    def report(row, status, seconds, detail):
+        print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}",
+              flush=True)
 
     def task(row):
         try:
-            status, detail, started = run_row(row, args, baseline)
+            status, detail, started = run_row(row, args)
         except OSError as error:
             status, detail, started = "error", str(error), time.monotonic()
         seconds = time.monotonic() - started
-        print(f"{status:<15} {row['id']} {row['unit']:<8} {row['test']:<24} {seconds:7.1f}s  {detail}", flush=True)
-        return row, status, seconds, detail
+        report(row, status, seconds, detail)
+        return status, detail, seconds
 
-    # Proofs take longest, so they start first; results keep the table order.
-    order = sorted(rows, key=lambda row: not row["test"].startswith(PROOF))
+    # Proofs start first, then the simulations, longest test first.
+    expected = read_seconds(args.seconds)
+
+    def length(test):
+        if test.startswith(PROOF):
+            return float("inf")
+        if test.startswith("unit/"):
+            return expected.get((test, "-"), 0.0)
+        return max((seconds for (name, _), seconds in expected.items() if name == test), default=0.0)
+
+    names = sorted({row["test"] for row in rows
+                    if row["test"] not in (NO_TEST, WAIVED) and not row["test"].startswith(PROOF)
+                    and find_test(row["test"], args) is not None})
+    jobs = [("row", row, length(row["test"])) for row in rows]
+    jobs += [("base", name, length(name)) for name in names]
+    jobs.sort(key=lambda job: -job[2])
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        done = {row["id"]: result for row, result in zip(order, pool.map(task, order))}
-    results = [done[row["id"]] for row in rows]
+        futures = {}
+        for kind, item, _ in jobs:
+            key = (kind, item["id"] if kind == "row" else item)
+            futures[key] = pool.submit(task if kind == "row" else base, item)
+        baseline = {name: futures[("base", name)].result() for name in names}
+        results = []
+        for row in rows:
+            status, detail, seconds = futures[("row", row["id"])].result()
+            if status in ("killed", "survived") and not baseline.get(row["test"], False):
+                status, detail = "baseline-fails", f"{row['test']} fails without the fault"
+                report(row, status, seconds, detail)
+            results.append((row, status, seconds, detail))
 
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:
         handle.write("id\tunit\ttest\tstatus\tseconds\tdetail\n")
@@ -521,14 +631,28 @@ def run(args):
     return 0 if good == len(results) else 1
 
 
+def read_seconds(path):
+    """Map (test, seed) to the seconds of an earlier test run, for the order only."""
+    seconds = {}
+    if path and os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 3:
+                    seconds[(fields[0], fields[1])] = float(fields[2])
+    return seconds
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=TABLE)
     commands = parser.add_subparsers(dest="command", required=True)
 
     draw_parser = commands.add_parser("draw", help="add rows to the table")
-    draw_parser.add_argument("--control", type=int, default=15)
-    draw_parser.add_argument("--datapath", type=int, default=15)
+    draw_parser.add_argument("--control", type=int, default=None,
+                             help="rows of control logic to add (default: up to half the table size)")
+    draw_parser.add_argument("--datapath", type=int, default=None,
+                             help="rows of datapath to add (default: up to half the table size)")
     draw_parser.add_argument("--out", default="build/mutants")
 
     run_parser = commands.add_parser("run", help="run every row against its test")
@@ -541,15 +665,23 @@ def main():
     run_parser.add_argument("--top-cmd", required=True)
     run_parser.add_argument("--unit-build-cmd", required=True)
     run_parser.add_argument("--top-build-cmd", required=True)
+    run_parser.add_argument("--seconds", default=SECONDS,
+                            help="run times of an earlier test run (name, seed, seconds), longest started first")
 
     check_parser = commands.add_parser("check", help="every row's old text is on its line")
     check_parser.add_argument("--fix-lines", action="store_true",
                               help="move a row to its old text when that is found once elsewhere")
     check_parser.add_argument("--drop-gone", action="store_true",
-                              help="drop the rows whose old text is no longer in the file")
+                              help="move the rows whose old text is no longer in the file to the notes")
+    check_parser.add_argument("--reason", default="",
+                              help="added to the note of each row that leaves, such as the change that removed it")
+
+    leave_parser = commands.add_parser("leave", help="move rows to the notes with a reason")
+    leave_parser.add_argument("ids", nargs="+")
+    leave_parser.add_argument("--reason", required=True)
 
     args = parser.parse_args()
-    return {"draw": draw, "check": check, "run": run}[args.command](args)
+    return {"draw": draw, "check": check, "leave": leave, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":

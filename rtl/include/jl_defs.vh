@@ -102,10 +102,23 @@ localparam JL_BF_BIT_W = 6;
 localparam JL_BF_K = 6;
 localparam JL_BF_WORD_AW_MAX = 12;
 
+// Filter-bank bits (hash bits 4:0) of the seed rows. Only the family row and
+// the rows of prefix bits 0 to 20 are programmed there, so that a key's bank
+// follows its family, its top 21 prefix bits and its length. Length bits 0
+// to 4 map to bank bits 0 to 4, and length bits 5 and 6 to 16 and 5, which
+// keeps IPv6 lengths 32 and 64 apart.
+localparam [JL_KEY_W-1:0] JL_SEED_BANK_FREE = {1'b1, 7'd0, 21'h1FFFFF, 43'd0};
+localparam [JL_KEY_W*JL_BF_BANK_W-1:0] JL_SEED_BANK_FIXED = {
+  5'd0, 5'd5, 5'd16, 5'd16, 5'd8, 5'd4, 5'd2, 5'd1, {64{5'd0}}
+};
+
 // filter stage: query stream, lanes, bank queues and reassembly ring
 localparam JL_BF_LANES = 32;
 localparam JL_BF_LANE_ROWS = 16;
 localparam JL_BF_QDEPTH = 6;
+// an engine write copy serves 2^JL_BF_WR_GROUP_AW banks; one a bank keeps the
+// parity tree of each bank on the pins of its own RAM
+localparam JL_BF_WR_GROUP_AW = 0;
 localparam JL_BF_RA_AW = 6;
 localparam JL_BF_RA_SLOTS = 16;
 localparam JL_BF_RA_SLOT_W = 4;
