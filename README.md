@@ -151,16 +151,26 @@ lookups per cycle with a median of 23 (`t_perf_lookup 111`). With
 LKP_LIMIT at 128 the full-size rate on that table is the same (0.9325 on
 another seed), so the limit is not what holds it.
 
-Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps): 727,604
-cells (132,491 registers), of which the filter stage `jl_bf` is 417,601
-(cap 350,000, missed). The synthesis tool's estimate with wires, clock tree
-and buffers meets the clock with 76 ps to spare. The strict report on
-ideal clocks without buffering misses in `jl_bf` by 360 ps (lane state to
-the bank room counts of the issue stage); every other unit meets it. On the
-paths between units (`build/synth/between.rpt`) that report misses into
-`jl_bf` only: -197 ps from the index answer of `jl_idx` through the pack
-logic to the pack register, -154 ps from the engine's write data to the
-pins of every filter RAM (an unbuffered net), and -20 ps from `jl_req`.
+Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps) on RTL
+revision ce4f8bc: 694,027 cells (131,691 registers), of which the filter
+stage `jl_bf` is 383,404 (cap 350,000, missed). The synthesis tool's
+estimate with wires, clock tree and buffers misses the clock by 275 ps, on
+the path from a bank's answer register to the head select of the
+reassembly (`ra_head_oh_q`). The strict report on ideal clocks without
+buffering misses in `jl_bf` by 707 ps, from the reassembly's turn register
+(`ra_turn_q`) through some 55 cells to `ra_head_oh_q`. Because that path is
+out of reach, synthesis relaxes the whole clock, so the strict figures of
+the other units are weaker than on the previous revision, where all of
+them met it: `jl_upd` -226 ps (`upd_state_q` to `upd_faddr_q`), `jl_csr`
+-43 ps (the error log's overflow count), `jl_idx` +14 ps and `jl_req`
++94 ps. On the paths between units (`build/synth/between.rpt`) the strict
+report misses by 226 ps from the index answer of `jl_idx` through the pack
+logic to the pack register of `jl_bf`, by 71 ps from `jl_req` into the same
+register, by 55 ps from the engine's state to the write data of the
+hash-table RAMs in `jl_prb` and by 30 ps from the probe lanes into the
+output buffer of `jl_rob`. The engine's write data to the filter RAMs,
+which missed by 154 ps before, now has 300 ps to spare. The run took 21
+minutes on a loaded 8-core machine (515 s of CPU, 4.2 GB).
 
 Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 `make pnr-report`): each unit on its own at reduced table sizes
@@ -168,25 +178,43 @@ Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 fakeram macros), both corners at 1,667 ps on extracted wires, every port
 at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
-to the RTL. `jl_req` was laid out on c76ceb2, `jl_upd` and `jl_prb` on
-130b93a, `jl_rob` on b9be160, `jl_csr` and `jl_idx` on 75ff4ec; none of
-their RTL has changed since. `jl_bf` has not been laid out since its
-rework.
+to the RTL. `jl_req`, `jl_csr` and `jl_bf` were run on ce4f8bc. `jl_upd`
+and `jl_prb` were laid out on 130b93a, `jl_rob` on b9be160 and `jl_idx` on
+75ff4ec. Their own files and the shared modules have not changed since,
+and `rtl/include/jl_defs.vh` has only gained constants that they do not
+use.
 
 | unit | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| jl_req | 31,822 | 0 | 4,224 | 48% | 79.0 | 35.2 | 171.1 | 2.5 | 0 | 0 | equivalent | pass |
+| jl_req | 32,613 | 0 | 4,270 | 48% | 79.0 | 32.1 | 167.9 | 1.7 | 0 | 0 | equivalent | pass |
 | jl_idx | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
-| jl_bf | | | | | | | | | | | | not run |
+| jl_bf | 361,468 (synthesis) | 96 | | | | | | | | | | failed (not finished) |
 | jl_prb | 156,413 | 96 | 53,800 | 42% | 19.7 | 48.9 | 123.9 | 6.1 | 0 | 0 | equivalent | pass |
 | jl_rob | 31,423 | 0 | 4,286 | 43% | 73.4 | 70.1 | 167.7 | 20.3 | 0 | 0 | equivalent | pass |
 | jl_upd | 63,822 | 0 | 8,061 | 46% | 23.8 | 35.1 | 174.4 | 2.4 | 0 | 0 | equivalent | pass |
-| jl_csr | 49,049 | 0 | 6,929 | 46% | 7.8 | 56.2 | 102.8 | 10.9 | 0 | 0 | equivalent | pass |
+| jl_csr | 48,946 | 0 | 6,829 | 46% | 16.3 | 51.5 | 107.3 | 6.5 | 0 | 0 | equivalent | pass |
 
 With the budgets the worst setup paths of these layouts are at the ports
-(doc/design.rst, "Port budgets", gives each one). The gate-level checks
-(`make gate-test`, `make gate-reset`) last passed on revision a88d5d3 and
-have not been run on the reworked filter stage.
+(doc/design.rst, "Port budgets", gives each one).
+
+The layout of `jl_bf` did not finish: the run on ce4f8bc was still in
+placement after 45 minutes, when it had to be stopped. Its synthesis at
+the layout sizes misses the clock by 644 ps in the strict report, on the
+same reassembly path (`ra_turn_q` to `ra_head_oh_q`, 2,296 ps of logic),
+and by 278 ps in its estimate with wires and buffers, so we expect the
+layout to fail setup at WC on that path. A whole run of the unit takes
+about two hours here and up to 6 GB. A trial on 354e5a8 (398,171 cells, a
+die of 481 by 481 um at 40% utilization) took 70 minutes to the end of the
+repair after the clock tree, on estimated wires. There the pack register
+(from `idx_bf_mask`), -566 ps in the strict report and -179 ps in the
+estimate, came to -96 ps after the setup repair and to -8 ps after a second
+round that followed the hold repair, when the trial was stopped.
+
+The gate-level checks pass on revision ce4f8bc, on a netlist of 628,581
+cells at the layout's filter and hash-table sizes with the index at full
+size: `make gate-reset` (16 control outputs known for 200 cycles after
+reset) and `make gate-test` (`t_smoke`, seed 2, 300,142 cycles with every
+output checked and none unknown).
 
 ## Known issues
 
