@@ -234,18 +234,20 @@ output checked and none unknown).
 ## Known issues
 
 - This is not release 1.0. The filter stage misses its cell cap and its
-  clock, and its layout on the final RTL has not passed (see the synthesis
+  clock, and its layout on the final RTL did not finish (see the synthesis
   and layout paragraphs above). Its reassembly was reworked to cut cells
   (completion counted per entry, positive answers through four ports,
-  records in two stores), which took the stage from 425,070 to about
-  373,000 cells alone at full size, still over the cap of 350,000; the
-  lanes stay at sixteen rows (131,262 cells against a share of 105,000),
-  because fourteen rows lost the filter unit's public-shaped rate (0.9861
-  against 0.99). The synthesis estimate misses by 644 ps inside reassembly,
-  from the turning start bank of the positive ports through the entry
-  counts to the head pointer, and the strict report misses by 345 ps in the
-  pack logic (index answer through the queried-length counts to the entry
-  credit surplus). Both are second attempts at these figures.
+  records in two stores), which took `jl_bf` from 417,601 to 383,404 cells
+  in the full-size synthesis, still over the cap of 350,000. The lanes stay
+  at sixteen rows (131,262 cells alone against a share of 105,000), because
+  fourteen rows lost the filter unit's public-shaped rate (0.9861 against
+  0.99). The strict report misses by 707 ps and the estimate by 275 ps on
+  the reassembly path from the turning start bank of the positive ports
+  through the entry counts to the head pointer, and by 226 ps from the
+  index answer through the pack logic. These are the second attempts at
+  the stage's size, clock and layout. The synthesis, layouts and
+  gate-level checks ran on ce4f8bc, which differs from the final RTL in
+  the repair report register of `jl_bf_perr` only.
 - On the public-shaped route table at full size the lookup rate misses its
   target: 0.9111 lookups per cycle (target 0.99), `make perf` line 207,
   listed in `dv/tests/known_issues.txt`. The probe-work credits no longer
