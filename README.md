@@ -127,9 +127,7 @@ the reworked filter stage, measured 99.5% of lines (1,655 of 1,664) and
 Figures at full size come from `make perf` (the list
 `dv/tests/testlist_perf_full.txt`). The lookup-path lines were run on RTL
 revision 8f04f29, which differs from the final RTL only in the repair
-report register of the filter stage's parity unit, except the first
-table's lookup line, which was run on 335b7ca (the pack logic before its
-adders were rearranged, the same cycles). The /0 walk, insert-rate and
+report register of the filter stage's parity unit. The /0 walk, insert-rate and
 first-failed-insert lines were not run again; they are from revisions
 c76ceb2 and earlier with the same update engine and hash table. The load
 is 98.2% (about 515,000 of 524,288 generated routes placed). Two route
@@ -142,11 +140,11 @@ at its default of 24.
 
 | figure | target | first table | public-shaped table | make target (test) |
 |---|---|---|---|---|
-| lookups per cycle, no updates | 0.99 or more | 0.9994 | 0.9111 (missed) | perf (t_perf_lookup) |
+| lookups per cycle, no updates | 0.99 or more | 0.9995 | 0.9111 (missed) | perf (t_perf_lookup) |
 | lookups per cycle, command queue never empty | 0.93 or more | 0.9998 | 0.9532 | perf (t_perf_update) |
-| hash probes per matching lookup | 1.02 or less | 0.9274 | 0.9499 | perf (t_perf_lookup) |
-| equations (3) and (6) over the same lookups, f of equation (6) / measured f | | 0.9226 / 0.9273 | 0.9238 / 0.9469 | perf (t_perf_lookup) |
-| probes per lookup matched above /16, IPv4 / IPv6 (predicted with the measured f) | | 1.0027 / 1.0074 (1.0024 / 1.0072) | 1.0077 / 1.0553 (1.0077 / 1.0489) | perf (t_perf_lookup) |
+| hash probes per matching lookup | 1.02 or less | 0.9269 | 0.9499 | perf (t_perf_lookup) |
+| equations (3) and (6) over the same lookups, f of equation (6) / measured f | | 0.9219 / 0.9265 | 0.9238 / 0.9469 | perf (t_perf_lookup) |
+| probes per lookup matched above /16, IPv4 / IPv6 (predicted with the measured f) | | 1.0023 / 1.0082 (1.0023 / 1.0070) | 1.0077 / 1.0553 (1.0077 / 1.0489) | perf (t_perf_lookup) |
 | median latency | 24 cycles or less | 23 | 24 | perf (t_perf_lookup) |
 | 99.9th percentile latency | 64 cycles or less | 26 | 40 | perf (t_perf_lookup) |
 | lookups per cycle while a /0 walk runs, all lookups on one index RAM | 0.93 or more | 0.9474 (c76ceb2) | | perf (t_walk_rate) |
