@@ -2148,7 +2148,12 @@ with eight ports of four banks (stage 373,797) and 76,283 with the count
 tree (stage 380,629). In both, the records, the positive bits and the entry
 counts take about 36,000 cells in flip-flops, their output inverters and
 their load multiplexers, 2.9 cells a stored bit. The first-and-last ports
-now in the RTL have not been synthesized.
+now in the RTL have not been synthesized with the parts kept as units. The
+full-size synthesis of the block (``make synth``, revision ce4f8bc) puts the
+whole stage at 383,404 cells, over the cap. The table's rows for pack,
+lanes and issue are from the stage alone with the previous reassembly, and
+its reassembly row from the previous design, so its total is not the
+stage of this revision.
 
 The reworked reassembly was estimated at about 50,000 cells: the entry
 counts with the 6-bit decode of each answer port and the per-entry count
