@@ -197,13 +197,21 @@ use.
 With the budgets the worst setup paths of these layouts are at the ports
 (doc/design.rst, "Port budgets", gives each one).
 
-The layout of `jl_bf` did not finish: the run on ce4f8bc was still in
-placement after 45 minutes, when it had to be stopped. Its synthesis at
-the layout sizes misses the clock by 644 ps in the strict report, on the
-same reassembly path (`ra_turn_q` to `ra_head_oh_q`, 2,296 ps of logic),
-and by 278 ps in its estimate with wires and buffers, so we expect the
-layout to fail setup at WC on that path. A whole run of the unit takes
-about two hours here and up to 6 GB. A trial on 354e5a8 (398,171 cells, a
+The layout of `jl_bf` on ce4f8bc did not finish: it was stopped in global
+routing after 63 minutes, so it has no sign-off figures. Its synthesis at
+the layout sizes gives 361,468 cells and misses the clock by 644 ps in the
+strict report, on the same reassembly path (`ra_turn_q` to `ra_head_oh_q`,
+2,296 ps of logic), and by 278 ps in its estimate with wires and buffers.
+The flow placed it on a die of 465 by 465 um at 40% utilization. After
+placement 4,020 endpoints missed setup at WC on estimated wires, the worst
+by 723 ps, from one bank's held positive answer (`ans_pos_q`) through the
+reassembly's take logic to the answer register of another bank. Every
+group down to -377 ps but one starts at that register (into
+`ra_head_oh_q`, `ra_rel_spos_q` and the release registers), and the one
+other is the pack register from `idx_bf_mask` at -418 ps. The repair after
+the clock tree left 3,669 endpoints failing, the worst by 371 ps at a
+bank's answer register, so the layout would fail setup at WC. We expect a
+whole run of the unit to take about two hours here, in up to 6 GB. A trial on 354e5a8 (398,171 cells, a
 die of 481 by 481 um at 40% utilization) took 70 minutes to the end of the
 repair after the clock tree, on estimated wires. There the pack register
 (from `idx_bf_mask`), -566 ps in the strict report and -179 ps in the
