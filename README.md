@@ -152,7 +152,9 @@ LKP_LIMIT at 128 the full-size rate on that table is the same (0.9325 on
 another seed), so the limit is not what holds it.
 
 Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps) on RTL
-revision ce4f8bc: 694,027 cells (131,691 registers), of which the filter
+revision ce4f8bc, which differs from the latest revision ab1bc82 only in
+the report register of the filter stage's parity part
+(`rtl/jl_bf_perr.v`), so it has not been run on ab1bc82: 694,027 cells (131,691 registers), of which the filter
 stage `jl_bf` is 383,404 (cap 350,000, missed). The synthesis tool's
 estimate with wires, clock tree and buffers misses the clock by 275 ps, on
 the path from a bank's answer register to the head select of the
@@ -178,7 +180,8 @@ Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 fakeram macros), both corners at 1,667 ps on extracted wires, every port
 at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
-to the RTL. `jl_req`, `jl_csr` and `jl_bf` were run on ce4f8bc. `jl_upd`
+to the RTL. `jl_req` and `jl_csr` were laid out on ce4f8bc, whose files
+for them are those of ab1bc82, and `jl_bf` was run on ce4f8bc. `jl_upd`
 and `jl_prb` were laid out on 130b93a, `jl_rob` on b9be160 and `jl_idx` on
 75ff4ec. Their own files and the shared modules have not changed since,
 and `rtl/include/jl_defs.vh` has only gained constants that they do not
@@ -218,11 +221,11 @@ repair after the clock tree, on estimated wires. There the pack register
 estimate, came to -96 ps after the setup repair and to -8 ps after a second
 round that followed the hold repair, when the trial was stopped.
 
-The gate-level checks pass on revision ce4f8bc, on a netlist of 628,581
-cells at the layout's filter and hash-table sizes with the index at full
-size: `make gate-reset` (16 control outputs known for 200 cycles after
+The gate-level checks pass on revision ce4f8bc and have not been run on
+ab1bc82: `make gate-reset` (16 control outputs known for 200 cycles after
 reset) and `make gate-test` (`t_smoke`, seed 2, 300,142 cycles with every
-output checked and none unknown).
+output checked and none unknown). The netlist has 628,581 cells at the
+layout's filter and hash-table sizes, with the index at full size.
 
 ## Known issues
 
