@@ -214,8 +214,8 @@ group down to -377 ps but one starts at that register (into
 other is the pack register from `idx_bf_mask` at -418 ps. The repair after
 the clock tree left 3,669 endpoints failing, the worst by 371 ps at a
 bank's answer register, so the layout would fail setup at WC. On ab1bc82 only the unit's
-synthesis at the layout sizes was run (`make pnr-unit UNIT=jl_bf`, stopped
-after synthesis): 359,899 cells, -577 ps in the strict report (the pack
+synthesis at the layout sizes was run (the first step of `make pnr-unit`,
+`UNIT=jl_bf`): 359,899 cells, -577 ps in the strict report (the pack
 register from `idx_bf_mask`, with `ra_turn_q` to `ra_head_oh_q` at
 -574 ps) and -237 ps in the estimate. We expect a
 whole run of the unit to take about two hours here, in up to 6 GB. A trial on 354e5a8 (398,171 cells, a
