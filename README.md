@@ -208,17 +208,17 @@ strict report, on the same reassembly path (`ra_turn_q` to `ra_head_oh_q`,
 The flow placed it on a die of 465 by 465 um at 40% utilization. After
 placement 4,020 endpoints missed setup at WC on estimated wires, the worst
 by 723 ps, from one bank's held positive answer (`ans_pos_q`) through the
-reassembly's take logic to the answer register of another bank. Every
-group down to -377 ps but one starts at that register (into
-`ra_head_oh_q`, `ra_rel_spos_q` and the release registers), and the one
-other is the pack register from `idx_bf_mask` at -418 ps. The repair after
-the clock tree left 3,669 endpoints failing, the worst by 371 ps at a
-bank's answer register, so the layout would fail setup at WC. On ab1bc82 only the unit's
-synthesis at the layout sizes was run (the first step of `make pnr-unit`,
-`UNIT=jl_bf`): 359,899 cells, -577 ps in the strict report (the pack
-register from `idx_bf_mask`, with `ra_turn_q` to `ra_head_oh_q` at
--574 ps) and -237 ps in the estimate. We expect a
-whole run of the unit to take about two hours here, in up to 6 GB. A trial on 354e5a8 (398,171 cells, a
+reassembly's take logic to the answer register of another bank. Every group
+down to -377 ps but one starts at that register (into `ra_head_oh_q`,
+`ra_rel_spos_q` and the release registers), and the one other is the pack
+register from `idx_bf_mask` at -418 ps. The repair after the clock tree
+left 3,669 endpoints failing, the worst by 371 ps at a bank's answer
+register, so the layout would fail setup at WC. On ab1bc82 only the unit's
+synthesis at the layout sizes was run (the first step of `make pnr-unit
+UNIT=jl_bf`): 359,899 cells, -577 ps in the strict report (the pack
+register from `idx_bf_mask`, with `ra_turn_q` to `ra_head_oh_q` at -574 ps)
+and -237 ps in the estimate. We expect a whole run of the unit to take
+about two hours here, in up to 6 GB. A trial on 354e5a8 (398,171 cells, a
 die of 481 by 481 um at 40% utilization) took 70 minutes to the end of the
 repair after the clock tree, on estimated wires. There the pack register
 (from `idx_bf_mask`), -566 ps in the strict report and -179 ps in the
