@@ -165,7 +165,9 @@ public-shaped table gives 0.9963 lookups per cycle with a median of 23
 (`t_perf_lookup 111`), where a lookup gets 2.1 positive answers.
 
 Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps) on RTL
-revision ce4f8bc: 694,027 cells (131,691 registers), of which the filter
+revision ce4f8bc, which differs from the latest revision ab1bc82 only in
+the report register of the filter stage's parity part
+(`rtl/jl_bf_perr.v`), so it has not been run on ab1bc82: 694,027 cells (131,691 registers), of which the filter
 stage `jl_bf` is 383,404 (cap 350,000, missed). The synthesis tool's
 estimate with wires, clock tree and buffers misses the clock by 275 ps, on
 the path from a bank's answer register to the head select of the
@@ -191,7 +193,8 @@ Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 fakeram macros), both corners at 1,667 ps on extracted wires, every port
 at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
-to the RTL. `jl_req`, `jl_csr` and `jl_bf` were run on ce4f8bc. `jl_upd`
+to the RTL. `jl_req` and `jl_csr` were laid out on ce4f8bc, whose files
+for them are those of ab1bc82, and `jl_bf` was run on ce4f8bc. `jl_upd`
 and `jl_prb` were laid out on 130b93a, `jl_rob` on b9be160 and `jl_idx` on
 75ff4ec. Their own files and the shared modules have not changed since,
 and `rtl/include/jl_defs.vh` has only gained constants that they do not
@@ -210,24 +213,36 @@ use.
 With the budgets the worst setup paths of these layouts are at the ports
 (doc/design.rst, "Port budgets", gives each one).
 
-The layout of `jl_bf` did not finish: the run on ce4f8bc was still in
-placement after 45 minutes, when it had to be stopped. Its synthesis at
-the layout sizes misses the clock by 644 ps in the strict report, on the
-same reassembly path (`ra_turn_q` to `ra_head_oh_q`, 2,296 ps of logic),
-and by 278 ps in its estimate with wires and buffers, so we expect the
-layout to fail setup at WC on that path. A whole run of the unit takes
-about two hours here and up to 6 GB. A trial on 354e5a8 (398,171 cells, a
+The layout of `jl_bf` on ce4f8bc did not finish: it was stopped in global
+routing after 63 minutes, so it has no sign-off figures. Its synthesis at
+the layout sizes gives 361,468 cells and misses the clock by 644 ps in the
+strict report, on the same reassembly path (`ra_turn_q` to `ra_head_oh_q`,
+2,296 ps of logic), and by 278 ps in its estimate with wires and buffers.
+The flow placed it on a die of 465 by 465 um at 40% utilization. After
+placement 4,020 endpoints missed setup at WC on estimated wires, the worst
+by 723 ps, from one bank's held positive answer (`ans_pos_q`) through the
+reassembly's take logic to the answer register of another bank. Every group
+down to -377 ps but one starts at that register (into `ra_head_oh_q`,
+`ra_rel_spos_q` and the release registers), and the one other is the pack
+register from `idx_bf_mask` at -418 ps. The repair after the clock tree
+left 3,669 endpoints failing, the worst by 371 ps at a bank's answer
+register, so the layout would fail setup at WC. On ab1bc82 only the unit's
+synthesis at the layout sizes was run (the first step of `make pnr-unit
+UNIT=jl_bf`): 359,899 cells, -577 ps in the strict report (the pack
+register from `idx_bf_mask`, with `ra_turn_q` to `ra_head_oh_q` at -574 ps)
+and -237 ps in the estimate. We expect a whole run of the unit to take
+about two hours here, in up to 6 GB. A trial on 354e5a8 (398,171 cells, a
 die of 481 by 481 um at 40% utilization) took 70 minutes to the end of the
 repair after the clock tree, on estimated wires. There the pack register
 (from `idx_bf_mask`), -566 ps in the strict report and -179 ps in the
 estimate, came to -96 ps after the setup repair and to -8 ps after a second
 round that followed the hold repair, when the trial was stopped.
 
-The gate-level checks pass on revision ce4f8bc, on a netlist of 628,581
-cells at the layout's filter and hash-table sizes with the index at full
-size: `make gate-reset` (16 control outputs known for 200 cycles after
+The gate-level checks pass on revision ce4f8bc and have not been run on
+ab1bc82: `make gate-reset` (16 control outputs known for 200 cycles after
 reset) and `make gate-test` (`t_smoke`, seed 2, 300,142 cycles with every
-output checked and none unknown).
+output checked and none unknown). The netlist has 628,581 cells at the
+layout's filter and hash-table sizes, with the index at full size.
 
 ## Known issues
 
