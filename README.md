@@ -126,8 +126,8 @@ the reworked filter stage, measured 99.5% of lines (1,655 of 1,664) and
 
 Figures at full size come from `make perf` (the list
 `dv/tests/testlist_perf_full.txt`). The lookup-path lines were run on RTL
-revision 8f04f29, which differs from the final RTL only in the repair
-report register of the filter stage's parity unit. The /0 walk, insert-rate and
+revision ce4f8bc, which differs from the latest RTL revision ab1bc82 only
+in the repair report register of the filter stage's parity part. The /0 walk, insert-rate and
 first-failed-insert lines were not run again; they are from revisions
 c76ceb2 and earlier with the same update engine and hash table. The load
 is 98.2% (about 515,000 of 524,288 generated routes placed). Two route
@@ -258,9 +258,10 @@ layout's filter and hash-table sizes, with the index at full size.
   the reassembly path from the turning start bank of the positive ports
   through the entry counts to the head pointer, and by 226 ps from the
   index answer through the pack logic. These are the second attempts at
-  the stage's size, clock and layout. The synthesis, layouts and
-  gate-level checks ran on ce4f8bc, which differs from the final RTL in
-  the repair report register of `jl_bf_perr` only.
+  the stage's size, clock and layout. The full-size synthesis, the
+  layouts and the gate-level checks ran on ce4f8bc, which differs from the
+  latest RTL (ab1bc82) in the repair report register of `jl_bf_perr`
+  only.
 - On the public-shaped route table at full size the lookup rate misses its
   target: 0.9111 lookups per cycle (target 0.99), `make perf` line 207,
   listed in `dv/tests/known_issues.txt`. The probe-work credits no longer
