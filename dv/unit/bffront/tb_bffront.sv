@@ -55,6 +55,7 @@ module tb;
   // lanes and issue
   wire  [     31:0] head_valid;
   wire  [32*QW-1:0] head_query;
+  wire  [   32*5-1:0] head_bank;
   wire  [     31:0] head_pop;
   wire  [      4:0] oldest_lane_q;
   wire  [      8:0] qcredit_ret;
@@ -111,6 +112,7 @@ module tb;
       .in_wpos      (pk_wpos_q),
       .head_valid   (head_valid),
       .head_query   (head_query),
+      .head_bank    (head_bank),
       .head_pop     (head_pop),
       .oldest_lane_q(oldest_lane_q),
       .qcredit_ret  (qcredit_ret),
@@ -126,6 +128,7 @@ module tb;
       .rst_n      (rst_n),
       .head_valid (head_valid),
       .head_query (head_query),
+      .head_bank  (head_bank),
       .oldest_lane(oldest_lane_q),
       .head_pop   (head_pop),
       .bank_freed (bank_freed),
