@@ -1907,7 +1907,7 @@ module tb;
                fin_arrive[id] + fin_latency[id] - fin_arrive[lead]);
     end
 
-    // positives spread over the four positive ports, or stacked on one
+    // positives spread over the banks, or stacked in the banks of one group
     for (int round = 0; round < 24; round++) begin
       automatic int count = 6 + $urandom_range(26);
       automatic int positives = (round < 8) ? round + 1 : $urandom_range(count);
@@ -1941,7 +1941,9 @@ module tb;
       what = $sformatf("lone lookup with %0d lengths, %0d positive, at most %0d on one positive port", count,
                        positives, most);
       expect_returns(what, fin_arrive[id], want);
-      expect_alone(id, positives == 0, positives == 0 ? LAT_ROB : LAT_PRB + most - 1, what);
+      // up to four positive answers of a cycle take the four ports at once,
+      // and each further four wait one more cycle, whatever their banks
+      expect_alone(id, positives == 0, positives == 0 ? LAT_ROB : LAT_PRB + (positives + 3) / 4 - 1, what);
     end
 
     // no query: the whole reservation two cycles after arrival

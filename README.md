@@ -287,6 +287,13 @@ layout's filter and hash-table sizes, with the index at full size.
   lookups per cycle, and the routes of one /21 and length share one bank,
   so a /21 with very many routes at one length raises that bank's false
   positives. The targets' random lookups spread both.
+- `t_ecc_status 28` fails: the delete of a short IPv6 route beside a bad
+  hash-table entry returns ECC_ERROR where the test expects OK, and the
+  later steps of the case follow from that. The covering-route search of a
+  short delete probes the buckets of every shorter length, and at the
+  test's reduced table size one of them can be the bucket of the bad
+  entry, for which the specification asks ECC_ERROR. The test does not
+  model that; the cause has not been confirmed.
 - The median latency target at full offered load is met by limiting the
   lookups in flight (LKP_LIMIT, default 24). At one lookup offered every
   cycle and one response a cycle, a cycle in which the reorder head is late
