@@ -99,9 +99,20 @@ half to the tests, three eighths to the mutants, and two eighths each to
 coverage and the proofs. The run fails if any target fails or ends without
 an exit status, and it prints each target's time and last line. One after
 another, the six targets took 46 minutes (2,753 s) on a clean clone of the
-reworked filter stage, on an 8-core machine that was also running
-simulations and synthesis. The side-by-side run has not yet been timed to
-the end. The other targets are `make perf` (the
+previous filter stage, on an 8-core machine that was also running
+simulations and synthesis. The side-by-side run on a clean clone of
+f13c2da, on the same machine beside a layout and two full-size
+simulations, failed: lint and elab passed, `make mutants` passed (30 rows,
+1,088 s), `make test` gave 61 passed and 3 failed (2,484 s), and `make
+formal` 25 passed and 2 failed, the two k-induction tasks of `jl_rob`
+stopping at the limit of 1,800 s. Of the failed tests, `unit/bffront` had
+not wired the lanes' new head-bank output to the issue stage and
+`unit/bf` still expected the positive ports of an earlier draft of the
+design; both testbenches were corrected afterwards and pass alone (the
+filter unit at 0.9937, 0.6824 and 0.4572 lookups a cycle). `t_ecc_status
+28` is listed under Known issues. Run alone afterwards beside that CI run,
+`jl_rob`'s data task passed in 906 s, and `.ci/run` now gives each proof
+an hour. A whole side-by-side run after these changes has not been made. The other targets are `make perf` (the
 performance targets at full size, about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
 every unit at reduced table sizes, then `make pnr-report`; one unit with
 `make pnr-unit UNIT=jl_rob`), `make gate-test` and `make gate-reset`
