@@ -163,6 +163,7 @@ at its default of 24.
 | cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 (c76ceb2) | | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries (earlier revision) | | perf (t_insert_fail) |
 | unloaded latency | 15 cycles for one probe (design) | 15, 18 and 21 for one to three probes; 10 with queried lengths and no probe, 7 without | | test (t_latency) |
+| filter stage alone at the full word count: public-shaped stream, 32-length run, 48-length run | 0.99, 0.5, 0.33 | 0.9937, 0.6824, 0.4572 (random banks) | | test (unit/bf) |
 
 On the public-shaped table the probe-work credits no longer refuse intake
 (452 cycles of 219,525), but intake waited at LKP_LIMIT in 19,021 cycles.
