@@ -128,10 +128,13 @@ and the top-level tests of `dv/coverage/runs.txt` at table sizes
 checks the lines and branches of `rtl/*.v` against 90% and every cover
 point in `rtl/sva/`. The top-level build defines `JL_TB_COVERAGE_TESTS`,
 under which the testbench calls only the tests of those runs. Exclusions
-with their reasons are in `dv/coverage/exclusions.txt`. The last run, on
-the reworked filter stage, measured 99.5% of lines (1,655 of 1,664) and
-99.1% of branches (993 of 1,002), with every cover point hit;
-`doc/verification.rst` gives the point counts.
+with their reasons are in `dv/coverage/exclusions.txt`. The last complete
+run, on the previous revision of the filter stage, measured 99.5% of lines
+(1,655 of 1,664) and 99.1% of branches (993 of 1,002), with every cover
+point hit; `doc/verification.rst` gives the point counts. On this revision
+the coverage build of the side-by-side CI run compiled every unit and the
+top level, but its runs had not finished when this was written, so no
+figure is given for it.
 
 ## Measured results
 
