@@ -172,8 +172,10 @@ positive answers still to pass reassembly. The new accounting only makes a
 lookup hold fewer credits for the same work, so the same pool admits more
 lookups but no more probing. Younger lookups reach ``jl_prb`` after X,
 because the filter stage releases in order. In X's lane the pick takes the
-oldest ready slot, the bypass is used only when no slot is ready, and at
-the banks the older of the two lane requests goes first. So in every cycle
+oldest ready slot, the bypass is used only when no slot is ready, the
+request register goes to the oldest lookup with a probe ready (see
+"Request and retry"), and at the banks the older of the two lane requests
+goes first. So in every cycle
 in which X's next probe waits, an older probe is granted, or the engine
 takes a bank ahead of both lanes, which it does at most once in 17 cycles
 (after ``JL_HOLD_WAIT``). With the probe lanes at their worst rate, one
@@ -231,11 +233,6 @@ The sum is not a proof in any case, because younger work can get ahead of
 X without holding any of the credits counted above, and because some
 terms are short. These cases are known:
 
-* In ``jl_prb`` the request register takes a retry ahead of the spare and
-  the hash stage, whatever their ages. When X's retry finds the register
-  held by another lookup's ungranted request, X goes back through the pick,
-  and the lookups already past it (at most five) keep their retry priority
-  until they end or go back themselves. Some of them can be younger than X.
 * The positive ports of reassembly take answers in the order of a turning
   start bank, not by age, so a younger lookup's positive answer can be
   taken ahead of an older one.
@@ -253,8 +250,8 @@ terms are short. These cases are known:
   while X probes, about 19 times rather than 3, and a probe that reads a
   corrected entry takes one more cycle, up to 48 for X.
 
-None of these has shown in a run. Age order at the positive ports, the
-issue stage and the retry, and a filter-stage term argued with the overlap
+None of these has shown in a run. Age order at the positive ports and the
+issue stage, and a filter-stage term argued with the overlap
 of the two phases, would close them. We keep the pool at 512, because the
 cycle model loses rate at smaller pools (0.9916 lookups a cycle at 448 on
 the public-shaped table with the bank choice), and list the gap as a known
@@ -612,42 +609,61 @@ never probes a length that longest-first order would not reach.
 Request and retry
 ~~~~~~~~~~~~~~~~~
 
-The request register is held until both banks are granted. It is loaded,
-when it is empty or granted in that cycle, from one of three sources in
-this order:
+The request register is held until both banks are granted, and it always
+goes to the oldest lookup of the lane that has a hashed probe ready. Three
+sources can load it: a retry from the decision stage (a miss with lengths
+left), the spare register, which takes a hashed key when the request
+register was busy, and the hash stage. In each cycle the lane compares the
+ages of the valid candidates, counted from the head slot as at the banks,
+and the register takes the oldest of them when it is empty or granted in
+that cycle. It also takes a candidate older than its own ungranted request.
+That request is displaced: its lookup returns to the ready set and comes
+back through the pick. Its context is already current, because a lookup
+in the request register has not probed since its context was last written
+(on arrival, on a return, or at the miss that produced the retry).
 
-#. a retry from the decision stage (a miss with lengths left),
-#. the spare register, which takes a hashed key when the request register
-   was busy,
-#. the hash stage.
+A retry is a candidate only when no older lookup of the lane is waiting
+outside the loop, that is, no ready slot and no slot in the pick's second
+stage is older than it. A retry that is not a candidate, or that loses to
+an older candidate, is not kept waiting either. Its lookup returns to the
+ready set: the context gets ``rem`` with the next length still in it and
+``top`` pointing at that length, and ``inflight`` is cleared. The context
+is written for every miss with lengths left, whether the retry gets in or
+not, so only the ``inflight`` bit depends on the choice. A returned lookup
+comes back through the pick, key and hash stages and reaches the request
+register four cycles later than a retry would.
 
-A retry that finds the request register held by another lookup's ungranted
-request is not kept waiting. Its lookup returns to the ready set: the
-context gets ``rem`` with the next length still in it and ``top`` pointing
-at that length, and ``inflight`` is cleared. The context is written for
-every miss with lengths left, whether the retry gets in or not, so only the
-``inflight`` bit waits for the lane's grant and the grant does not reach
-the context's write enables. The lookup then comes back
-through the pick, key and hash stages and reaches the request register
-four cycles later than a retry would.
-This happens only under bank contention.
+The key register moves on when the spare is empty or when it loads the
+request register itself, so an older lookup in the key register never
+waits behind a younger one in the spare. A spare or key that loses stays
+where it is.
 
-Retries go ahead of new lookups into the request register. This cannot
-starve the oldest lookup. The loop (request, read and decision stages)
-holds at most three lookups, each with at most 47 lengths left, and while
-the oldest lookup of the lane is ready no younger one enters the loop: the
-pick takes the oldest ready slot, and the bypass is used only when no slot
-of the lane is ready. Once the lookups in the loop end or return, the
-oldest one gets the request register. The probe-work pool still bounds the
-probes queued ahead of a lookup, so the 1,024-cycle bound stands.
+Up to three lookups go round the request, read and decision stages, each
+with up to 47 lengths left. Once an older lookup of the lane is waiting,
+each of them gets at most one more grant, and an older lookup that reaches
+the key register or the spare takes the request register as soon as it is
+free or holds a younger request. So, in every cycle in which a lookup X
+has a probe ready in its lane and is not granted, the lane's register
+holds a lookup older than X, or X is in the register and an older request
+of the other lane or the engine takes one of its banks. The only younger
+probes that can be granted while X waits are the at most two that were in
+the key register and the spare before X was picked, and the at most three
+already past the grant when X became ready.
+
+Returns cost rate only under bank contention, where a retry would often
+meet a busy register anyway. The age compares start from registers (the
+slots of the decision, spare, key and request registers, the ready flags
+and the head) and run beside the arbitration, so only the last two levels
+of the request mux wait for the grant.
 
 Bank grant
 ~~~~~~~~~~
 
-``jl_prb_arb`` is unchanged. A probe gets both of its banks or neither.
-The older of the two lane requests goes first, by an age order that is
-registered a cycle ahead from the slots that will be in the request
-registers (the retry source included), and the younger takes its banks when
+In ``jl_prb_arb`` a probe gets both of its banks or neither. The older of
+the two lane requests goes first, by an age order that is registered a
+cycle ahead from the slots that will be in the request registers (each
+lane reports whether its register loads, by a grant or a displacement,
+and the slot it loads), and the younger takes its banks when
 they do not overlap. The engine takes a bank that neither lane asks for, or
 its bank ahead of both lanes after it has waited ``JL_HOLD_WAIT`` (16)
 cycles. The RAMs read at the end of the grant cycle. Because a probe reads
