@@ -260,8 +260,9 @@ Command semantics
 
 Commands execute one at a time in arrival order, and each command's effect
 is complete before the next starts. Exactly one status is returned per
-command, in command order. A route is identified by family, length and
-prefix. The next hop is its only data.
+command, in command order. No command is accepted while a status waits
+for ``m_sts_tready``, although ENGINE_BUSY may then read 0. A route is
+identified by family, length and prefix. The next hop is its only data.
 
 Insert
    EXISTS if the route is installed. ECC_ERROR if it is not found cleanly
@@ -298,13 +299,15 @@ Clear entry
    inserts it and then deletes it.
 
 Counter memory errors
-   A command first reads the counter beats it will change. A read error
-   ends it with MEM_ERROR and nothing changed. An insert writes its counter
-   beats before any table change, so a write error ends it with MEM_ERROR,
-   the route not installed, and counts that may be too high. A delete of a
-   route longer than 16 removes the route from the table before it writes
-   its counters, so a write error ends it with MEM_ERROR and the route
-   removed, and counts that may be too high. In every case ``ERR_STATUS``
+   A command first reads the counter beats it will change, and no others.
+   A modify, a command on a route of length 16 or less and a command ending
+   with EXISTS, NOT_FOUND, TABLE_FULL, ECC_ERROR or BAD_CMD read none. A
+   read error ends a command with MEM_ERROR and nothing changed. An insert
+   writes its counter beats before any table change, so a write error ends
+   it with MEM_ERROR, the route not installed, and counts that may be too
+   high. A delete of a route longer than 16 removes the route from the table
+   before it writes its counters, so a write error ends it with MEM_ERROR
+   and the route removed, and counts that may be too high. In every case ``ERR_STATUS``
    bit MEM_ERR is set and a record is logged. Counts that are too high never
    cause a wrong answer.
 
@@ -319,15 +322,21 @@ exposes an intermediate state. The order of a lookup and a command that
 meet on one route, /16, filter word, bucket or index entry is free: the
 answer is the one before or the one after the command.
 
-Commands and lookups never change each other's order. Lookups leave in
-request order. Statuses leave in command order. A lookup accepted after a
-status left the block sees that command's effect. A lookup whose response
-left the block before a command was accepted does not.
+Each lookup in flight with a command gives the answer before or after it
+on its own. A later lookup, of the same address or another, can therefore
+give the answer before a command whose effect an earlier lookup gave. For
+example, of two lookups of one address accepted a cycle apart while an
+insert of a longer covering route runs, the earlier can answer with the new
+route and the later with the old one. Lookups leave in request order.
+Statuses leave in command order. A lookup accepted after a status left the
+block sees that command's effect. A lookup whose response left the block
+before a command was accepted does not.
 
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Byte strobes are honoured.
+Registers are 32 bits wide at word addresses, and address bits 1:0 are
+ignored. Byte strobes are honoured.
 A write to a read-only register is ignored with OKAY. An access to an
 address not listed returns SLVERR, and a read of it returns 0. Reads and
 writes may arrive in any order relative to each other; the block handles one
@@ -356,23 +365,26 @@ either order.
      - CTRL
      - RW
      - 0
-     - bit 0 LOOKUP_EN, bit 1 UPDATE_EN, bit 2 INIT (write 1 to start, reads
-       0), bit 3 INIT_SKIP_CNT (do not zero the counter memory, reads back
-       as written)
+     - bit 0 LOOKUP_EN, bit 1 UPDATE_EN, bit 2 INIT (write 1 to start,
+       ignored while INIT_BUSY is set, reads 0), bit 3 INIT_SKIP_CNT (do not
+       zero the counter memory, reads back as written)
    * - 0x00C
      - STATUS
      - RO
      - 0
-     - bit 0 INIT_BUSY, bit 1 INITIALISED, bit 2 ENGINE_BUSY (a command,
-       a repair or initialisation is running), bit 3 CNT_STALE (a counter memory error
-       has occurred since the last initialisation, with or without
-       INIT_SKIP_CNT)
+     - bit 0 INIT_BUSY, bit 1 INITIALISED (set when the first
+       initialisation ends and kept through later ones), bit 2 ENGINE_BUSY
+       (a command, a repair or initialisation is running, a command until
+       its status is ready to leave), bit 3 CNT_STALE (set by every counter
+       memory error, those of the zeroing bursts included, and cleared when
+       an initialisation starts writing, with or without INIT_SKIP_CNT)
    * - 0x010
      - ERR_STATUS
      - W1C
      - 0
      - sticky: bit 0 IDX_CORR, 1 IDX_UNCORR, 2 HT_CORR, 3 HT_UNCORR,
-       4 BF_PARITY, 5 MEM_ERR, 6 LOG_OVERFLOW, 7 CNT_SAT
+       4 BF_PARITY, 5 MEM_ERR, 6 LOG_OVERFLOW, 7 CNT_SAT. An error detected
+       in the cycle of a write that clears its bit leaves the bit set
    * - 0x014
      - ERR_IRQ_EN
      - RW
@@ -393,20 +405,27 @@ either order.
      - RW
      - 16
      - bits 7:0; the engine holds lookup intake for at most one cycle in
-       every WRITE_SHARE cycles. Values below 2 act as 2
+       every WRITE_SHARE cycles. Values below 2 act as 2. A write applies
+       from the cycle in which ``bvalid`` of its response rises
    * - 0x024
      - KICK_LIMIT
      - RW
      - 3
      - bits 5:0; most relocations an insert may make. Values above 3 act
-       as 3
+       as 3. A write applies to the commands accepted from the cycle in
+       which ``bvalid`` of its response rises, and a command accepted
+       before may use either value
    * - 0x028
      - PROBE_POOL
      - RW
      - 512
      - bits 10:0; probe-work credits. A write of a value above 512 stores
-       512, and values below 48 act as 48. A write may come at any time
-       and applies to intake from the second cycle after it is performed.
+       512, and values below 48 act as 48. A write may come at any time.
+       The register changes in the cycle in which ``bvalid`` of the write
+       rises. A write that changes the pool in use then refuses intake for
+       one cycle, and the new pool applies from the next. With the address
+       and data handshakes in cycle P and ``bvalid`` rising in P+2, a raise
+       first admits more at P+4 and a lowered pool stops intake at P+3.
        A pool written below the credits held by lookups in flight holds
        intake until enough of them have come back. The 1,024-cycle bound
        is stated for a pool that has not changed since the oldest lookup
@@ -449,8 +468,10 @@ either order.
      - SEED_DATA2
      - RW
      - row 0
-     - write: bits 86:64 and commit the three staged words to the row;
-       read: bits 86:64 of the row
+     - write: bits 86:64 and commit the three staged words to the row,
+       whatever the strobes. A byte whose strobe is clear keeps its value
+       from the last SEED_DATA2 write that was not refused (0 after reset).
+       Read: bits 86:64 of the row
    * - 0x060
      - LOG_COUNT
      - RO
@@ -461,7 +482,7 @@ either order.
      - RW
      - 0
      - records lost because the log was full, saturating at 0xFFFFFFFF;
-       any write clears it
+       any write clears it, whatever its strobes
    * - 0x068
      - LOG_WORD0
      - RO
@@ -471,7 +492,8 @@ either order.
      - LOG_WORD1
      - RO
      - 0
-     - word 1 of the oldest record; a read pops the record
+     - word 1 of the oldest record, 0 when the log is empty. A read pops
+       the record, and pops nothing when the log is empty
    * - 0x080
      - STAT_CTRL
      - WO
@@ -488,8 +510,8 @@ unless LOOKUP_EN and UPDATE_EN are both 0 and ENGINE_BUSY is 0. The reset
 value of the seed matrix is a fixed table, readable through the window.
 In the rows whose bank bits are fixed (see "Key and hash") a commit ignores
 the written bits 4:0, and the window reads back the fixed values.
-SEED_ROW values 72 to 127 select no row: the data registers read 0 and a
-commit is ignored with OKAY.
+SEED_ROW values 72 to 127 select no row. The data registers then read 0,
+and a commit that is not refused is ignored with OKAY.
 Changing a seed makes the table contents undefined until the next
 initialisation, and the answers of lookups still in flight at the commit
 are undefined as well.
@@ -577,8 +599,7 @@ dropped, LOG_OVERFLOW counts it and ERR_STATUS bit LOG_OVERFLOW is set. The
 index, the filter and the hash table each log at most one error a cycle.
 Their further errors of the same cycle are not logged and are counted at
 0x18C. A filter word whose error was not logged is still reported to the
-engine for repair.
-Reading LOG_WORD1 pops the oldest record. Each record is two words.
+engine for repair. Each record is two words.
 
 .. list-table::
    :header-rows: 1
@@ -599,7 +620,8 @@ Reading LOG_WORD1 pops the oldest record. Each record is two words.
    * - 1, 31:0
      - location. Index: the /16 in bits 15:0. Filter: bank in 4:0, word in
        16:5. Hash table: bank in 2:0, bucket in 16:3, way in 18:17.
-       Counter memory: the byte address of the 32-byte beat
+       Counter memory: the byte address of the 32-byte beat, for a
+       zeroing burst its first beat
 
 Other bits of word 0 are 0. Every detected error sets its ERR_STATUS bit
 and updates its statistics counter, whether logged or not.
@@ -673,19 +695,26 @@ Initialisation, enables and reset
 
 After reset the RAM contents are undefined, STATUS.INITIALISED is 0 and
 both ``s_lkp_tready`` and ``s_cmd_tready`` stay low. Software writes any
-seeds, sets FCNT_BASE and LCNT_BASE, and writes CTRL.INIT. Initialisation
-waits for the current command to finish, holds lookup intake and waits for
-every accepted lookup to complete, then writes every index entry, filter
-word and hash-table entry to its empty value and, unless INIT_SKIP_CNT is
-set, zeroes both counter regions with write bursts. STATUS.INIT_BUSY is set
-throughout and INITIALISED is set at the end. The route table is then
-empty.
+seeds, sets FCNT_BASE and LCNT_BASE, and writes CTRL.INIT. The engine uses
+both bases for every command, so they must not change until the next
+initialisation.
+
+STATUS.INIT_BUSY is set from the cycle after ``bvalid`` of the INIT write
+rises, and lookup and command intake stop in that cycle. Initialisation
+waits for the current command to finish and for every accepted lookup to
+have its answer. Responses held back by ``m_rsp_tready`` may leave during
+or after the initialisation. It then writes every index entry, filter word
+and hash-table entry to its empty value and, unless INIT_SKIP_CNT is set,
+zeroes both counter regions with write bursts. INIT_BUSY clears and
+INITIALISED is set at the end. The route table is then empty.
 
 ``s_lkp_tready`` can be high only while LOOKUP_EN and INITIALISED are set
-and INIT_BUSY is clear. Clearing LOOKUP_EN stops intake within one cycle.
-Lookups in flight complete normally. ``s_cmd_tready`` can be high only while
-UPDATE_EN and INITIALISED are set and INIT_BUSY is clear. Clearing
-UPDATE_EN lets the running command finish and return its status.
+and INIT_BUSY is clear, and ``s_cmd_tready`` only while UPDATE_EN and
+INITIALISED are set and INIT_BUSY is clear. A CTRL write of LOOKUP_EN or
+UPDATE_EN takes effect on ``s_lkp_tready`` or ``s_cmd_tready`` from the
+cycle in which ``bvalid`` of its response rises. Lookups in flight when
+LOOKUP_EN is cleared complete normally. Clearing UPDATE_EN lets the running
+command finish and return its status.
 
 The block has one clock domain. Asserting ``rst_n`` resets all control
 state at once, without waiting for a clock. Every ``tready``, ``awready``,
@@ -715,14 +744,15 @@ ERR_STATUS bit CNT_SAT), and a decrement at 15 leaves 15. Length counts are
 32-bit counts of the routes installed per family, /16 and length 17 to 64,
 at ``LCNT_BASE + 4 * ((family * 65536 + top16) * 64 + (L - 17))``, 32 MiB in
 all. ``top16`` is bits 63:48 of the key-form prefix. A decrement at 0
-leaves 0.
+leaves 0, and an increment at 0xFFFFFFFF leaves 0xFFFFFFFF.
 
 The master uses ID 0, INCR bursts of 32-byte beats (``awsize`` and
 ``arsize`` 5), single beats for counters and bursts of up to 128 beats that
 never cross 4 KiB for zeroing. A filter-counter write has every strobe set,
-a length-count write only the strobes of its 4 bytes. A read is never issued
-while a write to the same beat is waiting for its response. Each beat a
-command changes is read once and written once. The counter memory must
+a length-count write only the strobes of its 4 bytes, and a zeroing burst
+has zero data with every strobe set. A read is never issued while a write
+to the same beat is waiting for its response. Each beat a command changes
+is read once and written once. The counter memory must
 accept at least one outstanding read and one outstanding write.
 
 Hashing and table formats
@@ -862,7 +892,8 @@ with a count of 0.
 Testbench access to the RAMs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In simulation every RAM is the array ``mem`` of a ``jl_ram_sp`` instance,
+In simulation every RAM is the array ``g_model.mem`` of a ``jl_ram_sp``
+instance (for example ``u_prb.g_bank[b].g_way[w].u_ram.g_model.mem``),
 indexed by RAM address, holding the RAM word above. Relative to ``jl_top``:
 
 .. list-table::
@@ -911,11 +942,14 @@ Performance
 With lookups enabled, intake accepts one request per cycle in the steady
 state. It stalls only when LKP_LIMIT lookups are in flight, when the
 probe-work credits run short, when the filter stage is short of credits,
-or for a cycle that the engine holds, at most one in every WRITE_SHARE
-cycles. A write to LKP_LIMIT applies to intake from the cycle after the
-one in which ``bvalid`` of its response rises. A lookup that reaches the
-hash table completes within 1,024 cycles of its acceptance when the
-response channel is ready.
+for the one cycle refused after a PROBE_POOL write that changes the pool
+(counted at 0x130), or for a cycle that the engine holds, at most one in
+every WRITE_SHARE cycles. A response whose handshake is in cycle ``h``
+frees its place, and a lookup can take it in ``h + 2``. A write to
+LKP_LIMIT applies to intake from the cycle after the one in which
+``bvalid`` of its response rises. A lookup that reaches the hash table
+completes within 1,024 cycles of its acceptance when the response channel
+is ready.
 
 The filter stage has 512 query credits, one per queued filter query, and 64
 entry credits, one per group of sixteen queried lengths of a lookup in
@@ -960,6 +994,21 @@ the response channel ready and no other traffic or engine activity.
    * - three probes
      - 21
 
-A lookup whose filter queries include two or more for one filter bank
-takes one cycle more for each further query in that bank. A probe that
-reads an entry with a nonzero syndrome adds one cycle.
+A lookup with two or more filter queries in one filter bank takes one
+cycle more for each further query in the bank that holds the most of them.
+A lookup with two queries in each of two banks therefore takes one cycle
+more, not two. Up to four positive filter answers of a cycle pass at once,
+so a lookup whose positive answers arrive in one cycle takes one cycle more
+for each further group of four or fewer. An IPv4 lookup with one probe
+takes 15 cycles with 3 or 4 positive lengths, 16 with 5 to 8 and 17 with 9
+to 12. A probe that reads an entry with a nonzero syndrome adds one cycle.
+
+A lookup borrows the filter answers of the lookup accepted just before it
+(its leader) when both have the same family and the same non-empty set of
+queried lengths, their prefixes agree down to the longest of those
+lengths, and the engine made no on-chip write from the leader's acceptance
+to the lookup's own, both cycles included, however far apart they are. A
+check of an index entry for repair counts as such a write. A lookup that
+borrows and whose leader has been answered takes two cycles less than the
+table above gives (8, 13, 16 and 19). Statistics 0x118 and 0x11C count
+for it the queried lengths and positive answers of its leader.
