@@ -100,8 +100,9 @@ both of its banks in the same cycle. The eight entries are compared
 with the key as they come out of the RAMs, next to the check of their
 syndromes. A clean match ends the lookup. On a miss the lookup goes
 straight back to the bank request with the key and hash of its next
-positive length, which were prepared while the probe was in flight, and
-when no length remains the short match from the index, or the default, is
+positive length, which were prepared while the probe was in flight,
+unless an older lookup of the lane is waiting, in which case it returns
+to the ready set. When no length remains the short match from the index, or the default, is
 the answer. A probe that found no clean match but read an uncorrectable
 entry ends the lookup with the error kind. The section "Probe loop" below
 gives the stages cycle by cycle.
@@ -563,22 +564,29 @@ Stage hand-over
 ~~~~~~~~~~~~~~~
 
 The stages ahead of the request register move on registered valids, and
-none is loaded over a lookup that stays:
+none is loaded over a lookup that stays in it. A stage whose lookup is
+younger than the one behind it gives way instead of holding it up:
 
-- P2 moves on only when the key register can take its slot.
-- The key register moves on only when the spare is empty. Its key then goes
-  to the request register if that is free (and no retry takes it), and to
-  the spare otherwise. It can take a new key when it is empty or hands its
-  key on in that cycle.
-- The spare goes only into the request register, ahead of the key register.
+- P2 moves on when the key register can take its slot. When it cannot,
+  and the pick's winner is older than P2's slot, the pick fires anyway and
+  P2's lookup returns to the ready set.
+- The key register moves on into the request register when its lookup is
+  the oldest candidate there (see "Request and retry"), and into the spare
+  when that is empty and not being loaded otherwise. When it cannot move
+  and P2 holds an older slot, its lookup returns to the ready set and it
+  takes P2's slot. It can take a new key when it is empty, hands its key
+  on or gives way in that cycle.
+- The spare goes only into the request register. It also takes the
+  request register's lookup when that is displaced.
 
 When the request register stays busy, the spare fills, then the key
-register and P2 hold and the pick does not fire (level two fires only when
-P2 can move). No lookup is dropped. The bypass loads the key register with
+register and P2 hold and the pick does not fire, unless an older lookup is
+behind them. No lookup is dropped. The bypass loads the key register with
 an arriving lookup only in a cycle in which P2 is empty, level one holds no
 winner (so nothing fires), and the key register is empty or hands its key on.
 Otherwise the arrival waits in the ready set, which is always possible
-because every slot has its context.
+because every slot has its context. A lookup that gives way has not probed
+since its context was last written, so its context is current.
 
 Probe record
 ~~~~~~~~~~~~
@@ -609,52 +617,51 @@ never probes a length that longest-first order would not reach.
 Request and retry
 ~~~~~~~~~~~~~~~~~
 
-The request register is held until both banks are granted, and it always
-goes to the oldest lookup of the lane that has a hashed probe ready. Three
-sources can load it: a retry from the decision stage (a miss with lengths
-left), the spare register, which takes a hashed key when the request
-register was busy, and the hash stage. In each cycle the lane compares the
-ages of the valid candidates, counted from the head slot as at the banks,
-and the register takes the oldest of them when it is empty or granted in
-that cycle. It also takes a candidate older than its own ungranted request.
-That request is displaced: its lookup returns to the ready set and comes
-back through the pick. Its context is already current, because a lookup
-in the request register has not probed since its context was last written
-(on arrival, on a return, or at the miss that produced the retry).
+The request register is held until both banks are granted, and it goes to
+the oldest lookup of the lane that has a hashed probe ready. Three sources
+can load it: a retry from the decision stage (a miss with lengths left),
+the spare register, and the key register through the hash stage. In each
+cycle the lane compares the ages of the valid candidates, counted from the
+head slot as at the banks, and the register takes the oldest of them when
+it is empty or granted in that cycle. It also takes a candidate older than
+its own ungranted request. That request is displaced into the spare with
+its hashed probe, and when the spare held another lookup that is not the
+one moving up, that lookup returns to the ready set. It is younger than
+the displaced one, because the spare only ever takes a lookup that is not
+older than the request it waits behind.
 
-A retry is a candidate only when no older lookup of the lane is waiting
-outside the loop, that is, no ready slot and no slot in the pick's second
-stage is older than it. A retry that is not a candidate, or that loses to
-an older candidate, is not kept waiting either. Its lookup returns to the
-ready set: the context gets ``rem`` with the next length still in it and
-``top`` pointing at that length, and ``inflight`` is cleared. The context
-is written for every miss with lengths left, whether the retry gets in or
+A retry is a candidate only when no older lookup of the lane waits in the
+ready set or in P2. A retry that is not a candidate, or that loses to an
+older candidate, is not kept waiting. Its lookup returns to the ready set:
+the context gets ``rem`` with the next length still in it and ``top``
+pointing at that length, and ``inflight`` is cleared. The context is
+written for every miss with lengths left, whether the retry gets in or
 not, so only the ``inflight`` bit depends on the choice. A returned lookup
 comes back through the pick, key and hash stages and reaches the request
-register four cycles later than a retry would.
+register four cycles later than a retry would. A spare or key that loses
+stays where it is.
 
-The key register moves on when the spare is empty or when it loads the
-request register itself, so an older lookup in the key register never
-waits behind a younger one in the spare. A spare or key that loses stays
-where it is.
+These rules and the give-way rules of "Stage hand-over" keep a younger
+lookup from holding up an older one in the lane. Take a lookup X of the
+lane that is waiting for the request register. If X is in the ready set,
+the pick fires it within two cycles (it is the oldest ready slot, and P2
+gives way to it), the key register gives way to it in the next cycle, and
+then X is a candidate and displaces any younger request. Younger lookups
+in the read and decision stages do not get back in while X waits, because
+their retries are not candidates. So the younger probes that can be
+granted in the lane while X waits are at most one from each of the request
+register, the spare, the key register and P2, all within X's own four
+cycles through the pick. Once X is a candidate, the register holds X or an
+older lookup, and in every cycle in which X is in the register and not
+granted, an older request of the other lane or the engine takes one of its
+banks. A displaced X waits in the spare behind an older lookup and keeps
+its hashed probe.
 
-Up to three lookups go round the request, read and decision stages, each
-with up to 47 lengths left. Once an older lookup of the lane is waiting,
-each of them gets at most one more grant, and an older lookup that reaches
-the key register or the spare takes the request register as soon as it is
-free or holds a younger request. So, in every cycle in which a lookup X
-has a probe ready in its lane and is not granted, the lane's register
-holds a lookup older than X, or X is in the register and an older request
-of the other lane or the engine takes one of its banks. The only younger
-probes that can be granted while X waits are the at most two that were in
-the key register and the spare before X was picked, and the at most three
-already past the grant when X became ready.
-
-Returns cost rate only under bank contention, where a retry would often
-meet a busy register anyway. The age compares start from registers (the
-slots of the decision, spare, key and request registers, the ready flags
-and the head) and run beside the arbitration, so only the last two levels
-of the request mux wait for the grant.
+Returns and displacements happen only under bank contention, where a retry
+would often meet a busy register anyway. The age compares start from
+registers (the slots of the decision, spare, key, P2 and request
+registers, the ready flags and the head) and run beside the arbitration,
+so only the last levels of the request mux wait for the grant.
 
 Bank grant
 ~~~~~~~~~~
@@ -737,9 +744,9 @@ can meet the fast result of the next probe. The registered result goes
 first, and the fast result of that cycle waits in a one-entry hold register
 for the next cycle. The hold register and the fall-back register are never
 full together: both would describe the probe of cycle t-1, which was either
-clean or not. An ECC fall-back therefore delays at most one other result of
-the lane by one cycle, and only while the lane produces results back to
-back.
+clean or not. After an ECC fall-back each result of the lane is one cycle
+late until the first cycle in which the lane has no decision result, so
+only a run of results back to back is delayed, each by one cycle.
 
 Result and release
 ~~~~~~~~~~~~~~~~~~
@@ -812,7 +819,8 @@ For an unloaded lookup whose first probe hits:
      - ``m_rsp_tvalid``
 
 A miss in cycle 4 with lengths left loads the request register with the
-prepared next length at the end of cycle 4, so the second probe is granted
+prepared next length at the end of cycle 4 (when no older lookup of the
+lane waits), so the second probe is granted
 in cycle 5, read in cycle 6 and decided in cycle 7, and its result gives
 ``m_rsp_tvalid`` in cycle 8. Each further probe adds three cycles. An
 unclean probe adds one cycle, and a fall-back miss with lengths left goes

@@ -710,3 +710,65 @@ who also saw interface.rst (rows W1 to W9).
      - The headroom is signed and a lowered pool holds intake until
        enough credits return.
      - t_probe_pool 43
+
+The age order of the probe lane's request register (displacement, the
+retry rule and the give-way rules of the stages ahead of it) was written
+into design.rst and read by a reviewer who had no part in it and saw only
+the requirements and that design (rows P1 to P6). The design text above
+already holds the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - A lookup X returns to the ready set while its lane's request
+       register, spare, key register and P2 hold younger lookups. The
+       younger request loses every cycle to requests of the other lane
+       that are older than it but younger than X, so X waits in the pick
+       for about 380 cycles while only younger probes are granted.
+     - medium
+     - P2 and the key register give way to an older lookup behind them,
+       and the lookup they held returns to the ready set, so X reaches the
+       request register in its own four cycles through the pick and
+       displaces the younger request.
+     - dv/unit/prb (older lookup behind younger ones under contention),
+       t_eq4_bound and t_bound_mix lines of testlist_perf.txt
+   * - P2
+     - A displaced lookup went back through the pick, up to three cycles
+       without any grant per displacement, which the bound did not count.
+     - medium
+     - The displaced request moves into the spare with its hashed probe,
+       and the spare's lookup, which is younger, returns to the ready set.
+     - dv/unit/prb
+   * - P3
+     - "Stage hand-over", "Lookup path" and "Timing of one probe" still
+       described an unconditional retry and the spare ahead of the key.
+     - low
+     - Rewritten for the age order.
+     - none
+   * - P4
+     - The count of younger grants while X waits named the read and
+       decision stages, which get no further grant, and left out P2.
+     - low
+     - Corrected: at most one each from the request register, spare, key
+       register and P2, within X's four cycles through the pick.
+     - dv/unit/prb
+   * - P5
+     - The arbiter's age order must also take a load into an empty request
+       register, or it compares with a stale slot.
+     - low
+     - Each lane reports every load of its request register, into an
+       empty register included, with the slot it loads.
+     - formal/jl_prb
+   * - P6
+     - "An ECC fall-back delays at most one other result" understated the
+       delay of a run of results back to back.
+     - low
+     - Corrected: each result of the run is one cycle late.
+     - none
