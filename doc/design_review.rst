@@ -714,7 +714,7 @@ who also saw interface.rst (rows W1 to W9).
 The age order of the probe lane's request register (displacement, the
 retry rule and the give-way rules of the stages ahead of it) was written
 into design.rst and read by a reviewer who had no part in it and saw only
-the requirements and that design (rows P1 to P6). The design text above
+the requirements and that design (rows P1 to P6). design.rst holds the
 fixes.
 
 .. list-table::
