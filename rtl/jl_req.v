@@ -165,8 +165,8 @@ module jl_req (
       req_efree_q       <= ECREDITS;
       req_outstanding_q <= {OUT_W{1'b0}};
       req_ret_q         <= {RET_W{1'b0}};
-      req_limit_q       <= {OUT_W{1'b0}};
-      req_credit_ok_q   <= 1'b0;
+      req_limit_q       <= {1'b0, JL_DEF_PROBE_POOL - RESERVE_V6[JL_POOL_W-1:0]};
+      req_credit_ok_q   <= 1'b1;
       req_since_q       <= SINCE_MAX;
       req_slot_q        <= {JL_SLOT_W{1'b0}};
     end else begin
