@@ -20,6 +20,7 @@ module jl_req_formal (
 );
 
   localparam [11:0] POOL_MIN = 12'd48;
+  localparam [10:0] POOL_RESET = 11'd512;
   localparam [10:0] QCREDITS = 11'd512;
   localparam [6:0] ECREDITS = 7'd64;
   localparam int FAM_BIT = 144;
@@ -131,10 +132,13 @@ module jl_req_formal (
   end
 
   // Input contract. A credit comes back only after it was taken, and the
-  // pool changes only while intake is off and nothing is in flight. The
-  // lookup limit arrives clamped to 8 to 128 and may change in any cycle.
+  // pool is 512 through reset and its first cycle after, as the register
+  // file leaves reset with jl_req. Later it changes only while intake is off
+  // and nothing is in flight. The lookup limit arrives clamped to 8 to 128
+  // and may change in any cycle.
   always @(*) begin
     assume (lkp_limit >= 8'd8 && lkp_limit <= 8'd128);
+    if (!run_q) assume (probe_pool == POOL_RESET);
     if (!rst_n) begin
       assume (!rob_free && bf_ret == '0 && prb_ret == '0 && bf_qret == '0 && bf_eret == '0);
     end
@@ -153,6 +157,14 @@ module jl_req_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) limit_lowered_q <= 1'b0;
     else if (lkp_limit == 8'd8 && slots_taken_q >= 9'd10) limit_lowered_q <= 1'b1;
+  end
+
+  // the pool has left its reset value
+  logic pool_moved_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pool_moved_q <= 1'b0;
+    else if (probe_pool != POOL_RESET) pool_moved_q <= 1'b1;
   end
 
   // cycles since the last held cycle, saturating
@@ -204,6 +216,7 @@ module jl_req_formal (
       a_work_exact : assert (13'(dut.req_outstanding_q) == work_taken_q + 13'(dut.req_ret_q));
       a_work_no_underflow : assert (dut.req_outstanding_q >= 12'(dut.req_ret_q));
       a_work_limit : assert (dut.req_outstanding_q <= pool_eff);
+      a_work_from_reset : assert (pool_moved_q || dut.req_outstanding_q != '0 || dut.req_credit_ok_q);
       a_hold_spacing : assert (!dut.req_held || since_q >= share);
       a_hold_refuses : assert (!dut.req_held || !lkp_ready);
       a_hold_granted : assert (!(hold_req && since_q >= share) || dut.req_held);

@@ -27,6 +27,7 @@ module jl_req_chk (
     input logic [ 6:0] req_etake,
     input logic [11:0] req_outstanding_q,
     input logic [ 8:0] req_ret_q,
+    input logic        req_credit_ok_q,
     input logic [11:0] req_reserve,
     input logic [ 6:0] req_slot_q,
 
@@ -54,6 +55,7 @@ module jl_req_chk (
   localparam int ECREDITS = 64;
   localparam int ECREDIT_MIN = 3;
   localparam logic [11:0] POOL_MIN = 12'd48;
+  localparam logic [10:0] POOL_RESET = 11'd512;
   localparam int RD_LAT = 3;
 
   default clocking cb @(posedge clk);
@@ -124,6 +126,18 @@ module jl_req_chk (
   ) && $past(
       $stable(csr_probe_pool)
   ) && !chk_pool_over_q |-> req_outstanding_q <= chk_pool_eff);
+
+  // Nothing refuses on probe-work credits while the pool still holds its
+  // reset value and no credit is out, the first cycles after reset included.
+  logic chk_pool_moved_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_pool_moved_q <= 1'b0;
+    else if (csr_probe_pool != POOL_RESET) chk_pool_moved_q <= 1'b1;
+  end
+
+  a_pcredit_from_reset :
+  assert property (!chk_pool_moved_q && req_outstanding_q == 12'd0 |-> req_credit_ok_q);
 
   // held cycles are spaced by the write share, counted here on their own
   logic [8:0] chk_since_q;
@@ -294,6 +308,7 @@ bind jl_req jl_req_chk u_chk (
     .req_etake          (req_etake),
     .req_outstanding_q  (req_outstanding_q),
     .req_ret_q          (req_ret_q),
+    .req_credit_ok_q    (req_credit_ok_q),
     .req_reserve        (req_reserve),
     .req_slot_q         (req_slot_q),
     .req_rob_alloc_valid(req_rob_alloc_valid),
