@@ -615,6 +615,7 @@ module tb;
   task automatic reset_assert();
     rst_n = 0;
     reset_count++;
+    jl_tb_fmt_pkg::seed_reset();
     sb.flush();
     cmd_q.delete();
     cmd_presenting = 0;
