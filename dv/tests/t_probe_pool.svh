@@ -61,10 +61,67 @@ task automatic pool_in_flight(input int rounds);
   csr_write(R_LKP_LIMIT, 24);
 endtask
 
+// A request offered from the first cycle after a reset, with the table not
+// initialised, is never accepted and counts as no stall of any kind.
+task automatic pool_after_reset(input string when);
+  int ready_cycles = 0;
+  longint accepted_before = lookups_accepted;
+  bit [31:0] value;
+
+  // three edges in reset
+  @(posedge clk);
+  #0.3 reset_assert();
+  repeat (2) @(posedge clk);
+  @(posedge clk);
+
+  // tvalid rises with rst_n and stays up for 100 cycles
+  #0.3;
+  s_lkp_tdata = lookup_data(1, key_address(1, random_bits64()), lookup_tag++);
+  lkp_presented_id = -1;
+  lkp_presenting = 1;
+  s_lkp_tvalid = 1;
+  rst_n = 1;
+  repeat (100) begin
+    @(posedge clk);
+    if (s_lkp_tready) ready_cycles++;
+  end
+  lkp_presenting = 0;
+  @(posedge clk);
+
+  if (ready_cycles > 0 || lookups_accepted != accepted_before)
+    tb_fail($sformatf("%s: s_lkp_tready high in %0d cycles before initialisation, %0d lookups accepted", when,
+                      ready_cycles, lookups_accepted - accepted_before));
+  for (int offset = 'h28; offset <= 'h34; offset += 4) begin
+    stat_read(offset, value);
+    $display("probe pool %s: statistics %03h reads %0d", when, R_STAT_BASE + offset, value);
+    if (value != 0)
+      tb_fail($sformatf("%s: statistics %03h reads %0d, expected 0", when, R_STAT_BASE + offset, value));
+  end
+  stat_read('h00, value);
+  if (value != 0) tb_fail($sformatf("%s: %0d lookups counted as accepted, expected 0", when, value));
+endtask
+
 task automatic t_probe_pool();
   int pools[$] = '{0, 1, 47, 48, 49, 100, 512, 2047};
   int lookups = 1000;
   void'($value$plusargs("LOOKUPS=%d", lookups));
+  if ($test$plusargs("AFTER_RESET")) begin
+    pool_after_reset("after a reset with nothing in flight");
+
+    // again after a reset that takes lookups of many probes in flight
+    init_table(1);
+    gen.nest_percent = 90;
+    fill_routes(100);
+    csr_write(R_LKP_LIMIT, 128);
+    rsp_stall_percent = 0;
+    start_lookups(0, 90);
+    repeat (2000) @(posedge clk);
+    stop_lookups();
+    pool_after_reset("after a reset in mid-traffic");
+    rsp_stall_percent = 30;
+    init_table(1);
+    return;
+  end
   init_table(1);
   if ($test$plusargs("IN_FLIGHT")) begin
     rsp_stall_percent = 0;
