@@ -173,9 +173,9 @@ positive answers still to pass reassembly. The new accounting only makes a
 lookup hold fewer credits for the same work, so the same pool admits more
 lookups but no more probing. Younger lookups reach ``jl_prb`` after X,
 because the filter stage releases in order. In X's lane the pick takes the
-oldest ready slot, the bypass is used only when no slot is ready, the
-request register goes to the oldest lookup with a probe ready (see
-"Request and retry"), and at the banks the older of the two lane requests
+oldest ready slot, the bypass is used only when the pick has no winner, the
+request register goes to the oldest candidate and the stages ahead of it
+give way to an older lookup (see "Request and retry"), and at the banks the older of the two lane requests
 goes first. So in every cycle
 in which X's next probe waits, an older probe is granted, or the engine
 takes a bank ahead of both lanes, which it does at most once in 17 cycles
@@ -247,6 +247,10 @@ terms are short. These cases are known:
   table counts 116, and the same credits can then delay X again as probes.
   A serial sum with this term holds the bound only up to a pool of about
   364.
+* A lookup that has passed the pick can be sent back through it by an
+  older lookup's displacement or give-way (see "Request and retry"), up
+  to two cycles each without an older grant. The count of such restarts
+  is bounded only by the older lookups' trips through the pick.
 * The engine can take one of X's banks ahead of both lanes every 17 cycles
   while X probes, about 19 times rather than 3, and a probe that reads a
   corrected entry takes one more cycle, up to 48 for X.
@@ -518,10 +522,11 @@ Context
 ~~~~~~~
 
 A lane holds one context per slot of its parity, 64 in all. The context is
-written when the lookup arrives and again only when the lookup returns to
-the ready set. While a lookup goes round the loop its state travels with
-its probe, so the context of a lookup in flight is stale and nothing reads
-it.
+written when the lookup arrives and again at every probe that misses with
+lengths left or reads an unclean entry, whether the lookup then stays in
+the loop or returns to the ready set. A lookup anywhere between the pick
+and the decision stage has therefore not probed since its context was last
+written, and its context is current whenever it returns.
 
 .. list-table::
    :header-rows: 1
@@ -538,11 +543,12 @@ it.
        the ready set or ends
    * - ``pos``
      - 48
-     - on arrival, and on return (the lengths not yet probed)
+     - on arrival, and at a miss with lengths left or an unclean probe
+       (the lengths not yet probed)
    * - ``top``
      - 6
-     - the cycle after arrival, and on return (index of the longest length
-       in ``pos``)
+     - the cycle after arrival, and with ``pos`` (index of the longest
+       length in ``pos``)
    * - ``pfx``, ``fam``
      - 65
      - on arrival (key-form prefix, unmasked)
@@ -565,17 +571,19 @@ Stage hand-over
 
 The stages ahead of the request register move on registered valids, and
 none is loaded over a lookup that stays in it. A stage whose lookup is
-younger than the one behind it gives way instead of holding it up:
+younger than the one behind it gives way instead of holding it up. Both
+give-way tests compare registered slots, so they do not wait for the
+grant:
 
-- P2 moves on when the key register can take its slot. When it cannot,
-  and the pick's winner is older than P2's slot, the pick fires anyway and
-  P2's lookup returns to the ready set.
+- P2 moves on when the key register can take its slot. When the pick's
+  winner is older than P2's slot, the pick fires in any case, P2 takes the
+  winner and its lookup returns to the ready set.
 - The key register moves on into the request register when its lookup is
   the oldest candidate there (see "Request and retry"), and into the spare
-  when that is empty and not being loaded otherwise. When it cannot move
-  and P2 holds an older slot, its lookup returns to the ready set and it
-  takes P2's slot. It can take a new key when it is empty, hands its key
-  on or gives way in that cycle.
+  when that is empty and not being loaded otherwise. When P2 holds an older
+  slot, the key register takes it and its own lookup returns to the ready
+  set, unless that lookup moves on in the same cycle. The key register can
+  take a new key when it is empty, hands its key on or gives way.
 - The spare goes only into the request register. It also takes the
   request register's lookup when that is displaced.
 
@@ -586,7 +594,7 @@ an arriving lookup only in a cycle in which P2 is empty, level one holds no
 winner (so nothing fires), and the key register is empty or hands its key on.
 Otherwise the arrival waits in the ready set, which is always possible
 because every slot has its context. A lookup that gives way has not probed
-since its context was last written, so its context is current.
+since its context was last written (see "Context").
 
 Probe record
 ~~~~~~~~~~~~
@@ -617,8 +625,7 @@ never probes a length that longest-first order would not reach.
 Request and retry
 ~~~~~~~~~~~~~~~~~
 
-The request register is held until both banks are granted, and it goes to
-the oldest lookup of the lane that has a hashed probe ready. Three sources
+The request register is held until both banks are granted. Three sources
 can load it: a retry from the decision stage (a miss with lengths left),
 the spare register, and the key register through the hash stage. In each
 cycle the lane compares the ages of the valid candidates, counted from the
@@ -630,38 +637,48 @@ one moving up, that lookup returns to the ready set. It is younger than
 the displaced one, because the spare only ever takes a lookup that is not
 older than the request it waits behind.
 
-A retry is a candidate only when no older lookup of the lane waits in the
-ready set or in P2. A retry that is not a candidate, or that loses to an
-older candidate, is not kept waiting. Its lookup returns to the ready set:
-the context gets ``rem`` with the next length still in it and ``top``
-pointing at that length, and ``inflight`` is cleared. The context is
-written for every miss with lengths left, whether the retry gets in or
-not, so only the ``inflight`` bit depends on the choice. A returned lookup
-comes back through the pick, key and hash stages and reaches the request
-register four cycles later than a retry would. A spare or key that loses
+A retry is a candidate only when no older lookup of the lane was in the
+ready set or in P2 in the cycle of its read. The test is registered in the
+read stage, so that the reduction over the 64 ready flags stays off the
+request mux, and a lookup that becomes ready in the read cycle does not
+hold the retry off. A retry that is not a candidate, or that loses to an
+older candidate, is not kept waiting. Its lookup returns to the ready set
+and comes back through the pick, key and hash stages, four cycles later
+than a retry would reach the request register. A spare or key that loses
 stays where it is.
 
 These rules and the give-way rules of "Stage hand-over" keep a younger
-lookup from holding up an older one in the lane. Take a lookup X of the
-lane that is waiting for the request register. If X is in the ready set,
-the pick fires it within two cycles (it is the oldest ready slot, and P2
-gives way to it), the key register gives way to it in the next cycle, and
-then X is a candidate and displaces any younger request. Younger lookups
-in the read and decision stages do not get back in while X waits, because
-their retries are not candidates. So the younger probes that can be
-granted in the lane while X waits are at most one from each of the request
-register, the spare, the key register and P2, all within X's own four
-cycles through the pick. Once X is a candidate, the register holds X or an
-older lookup, and in every cycle in which X is in the register and not
-granted, an older request of the other lane or the engine takes one of its
-banks. A displaced X waits in the spare behind an older lookup and keeps
-its hashed probe.
+lookup from holding up an older one in the lane for more than a few
+cycles. Take a lookup X of the lane that is in the ready set. The pick
+fires it within two cycles (it is the oldest ready slot, and P2 gives way
+to it), the key register gives way to it in the next cycle, and then X is
+a candidate and displaces any younger request. Younger lookups in the read
+and decision stages do not get back in while X waits in the ready set or
+P2, because their retries are not candidates, and they lose to X once X is
+a candidate. So the younger probes granted in the lane during X's trip are
+at most one each from the request register, the spare, the key register
+and P2, one from an arrival that bypasses in the cycle after X returns
+(level one does not yet show X), and one retry whose read came before X
+returned. Once X is a candidate, the register holds X or an older lookup,
+and in every cycle in which X is in the register and not granted, an older
+request of the other lane or the engine takes one of its banks.
 
-Returns and displacements happen only under bank contention, where a retry
-would often meet a busy register anyway. The age compares start from
+A lookup can still be sent back through the pick after it has passed it,
+by three of the rules: a displacement that finds the spare held by a
+younger lookup, and the two give-ways. Each such restart is caused by an
+older lookup arriving behind it, and costs the restarted lookup up to two
+cycles in which no older probe of its lane is granted. The number of
+restarts is bounded by the trips of the older lookups through the pick,
+but no tighter bound is argued here (see "Probe-work credits").
+
+Returns and displacements happen under bank contention, where a retry
+would often meet a busy register anyway, and in the cycles after an older
+lookup's fall-back returns it to the ready set. The age compares start from
 registers (the slots of the decision, spare, key, P2 and request
-registers, the ready flags and the head) and run beside the arbitration,
-so only the last levels of the request mux wait for the grant.
+registers, the registered retry test and the head). The load of the
+request register, a displacement with its spare load and ``inflight``
+clear, and the key register's move into the spare follow the grant of the
+same cycle, a few levels after it.
 
 Bank grant
 ~~~~~~~~~~
@@ -669,9 +686,9 @@ Bank grant
 In ``jl_prb_arb`` a probe gets both of its banks or neither. The older of
 the two lane requests goes first, by an age order that is registered a
 cycle ahead from the slots that will be in the request registers (each
-lane reports whether its register loads, by a grant or a displacement,
-and the slot it loads), and the younger takes its banks when
-they do not overlap. The engine takes a bank that neither lane asks for, or
+lane reports every load of its register, into an empty register, on a
+grant or by a displacement, and the slot it loads), and the younger takes
+its banks when they do not overlap. The engine takes a bank that neither lane asks for, or
 its bank ahead of both lanes after it has waited ``JL_HOLD_WAIT`` (16)
 cycles. The RAMs read at the end of the grant cycle. Because a probe reads
 both of its key's buckets in one cycle from two different banks, the

@@ -772,3 +772,50 @@ fixes.
      - low
      - Corrected: each result of the run is one cycle late.
      - none
+
+The give-way rules and the displacement into the spare were read by a
+second reviewer under the same rules (rows Q1 to Q4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - Q1
+     - X waits in the spare behind an older request R that the other lane
+       blocks. An even older V reaches the key register and displaces R
+       into the spare, which sends X back through the pick. No probe of
+       the lane older than X is granted in two of X's extra cycles.
+     - medium
+     - Not fixed. A restart is caused only by an older lookup arriving
+       behind, and costs at most two such cycles, but the count of
+       restarts is bounded only by the older lookups' trips. Listed with
+       the open cases of the bound.
+     - t_eq4_bound 113 to 115, t_bound_mix (worst latencies printed)
+   * - Q2
+     - "Context" said the context is written only on arrival and on
+       return. Built that way, a lookup sent back after its retry got in
+       would probe a length again and return a second credit.
+     - low
+     - "Context" states that ``pos`` and ``top`` are written at every
+       miss with lengths left and every unclean probe, as the lane does.
+     - dv/unit/prb, formal/jl_prb
+   * - Q3
+     - The arbiter's age order was described as loading on grants and
+       displacements only, which misses a load into an empty register.
+     - low
+     - Every load is reported, as in P5.
+     - formal/jl_prb
+   * - Q4
+     - Five sentences overstated the rules: the bypass sentence (level one
+       lags a cycle), "the oldest lookup with a probe ready", the younger
+       retries during a fall-back, "only under bank contention", and which
+       enables wait for the grant.
+     - low
+     - Rewritten. The give-way tests compare registered slots and do not
+       wait for the grant.
+     - none
