@@ -571,9 +571,8 @@ Stage hand-over
 
 The stages ahead of the request register move on registered valids, and
 none is loaded over a lookup that stays in it. A stage whose lookup is
-younger than the one behind it gives way instead of holding it up. Both
-give-way tests compare registered slots, so they do not wait for the
-grant:
+younger than the one behind it gives way instead of holding it up.
+Neither give-way test waits for the grant:
 
 - P2 moves on when the key register can take its slot. When the pick's
   winner is older than P2's slot, the pick fires in any case, P2 takes the

@@ -816,6 +816,5 @@ second reviewer under the same rules (rows Q1 to Q4).
        retries during a fall-back, "only under bank contention", and which
        enables wait for the grant.
      - low
-     - Rewritten. The give-way tests compare registered slots and do not
-       wait for the grant.
+     - Rewritten. The give-way tests do not wait for the grant.
      - none
