@@ -319,6 +319,17 @@ lists is an error and fails the run.
        while IPv6 lookups positive at every length or at a few lengths are
        in flight: every answer is checked, and afterwards an IPv6 stream at
        a pool of 48 must still flow
+   * - t_bound_mix
+     - the 1,024-cycle bound under a seed matrix, PROBE_POOL (48 to 512) and
+       LKP_LIMIT (8 to 128) drawn per seed and written before any lookup.
+       The matrix is random, puts every key on hash-table banks 0 and 1
+       (pair), makes the filter word and bits depend only on the /16 with
+       /17 to /21 in one filter bank (flat), or does both and also drops the
+       length from the filter word and bits (worst). Nested routes are
+       inserted by commands under two /21s of each family. Bursts of distinct
+       addresses of one /21 or /16, one-address streams and mixed families
+       then run with the response port open. Every answer and every
+       lookup's latency is checked, by tag. ``+MATRIX=`` fixes the kind
    * - t_filter_credit
      - IPv6 lookups positive at all 48 lengths alternating with lookups of
        the same /16 positive at 2 to 12 lengths, some of them matching a

@@ -781,6 +781,7 @@ module tb;
   `include "t_bank_burst.svh"
   `include "perf_tests.svh"
   `include "t_err_count.svh"
+  `include "t_bound_mix.svh"
 
   task automatic finish_test(input string name);
     drain();
@@ -840,6 +841,7 @@ module tb;
       "t_random_init": t_random_init();
       "t_regs": t_regs();
       "t_invariants": t_invariants();
+      "t_bound_mix": t_bound_mix();
 `endif
       default: run_extra_test(name, found);
     endcase
