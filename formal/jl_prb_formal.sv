@@ -327,10 +327,12 @@ module jl_prb_formal #(
     end
   end
 
-  // engine port in flight: one access at a time, its request held
+  // engine port loaded or in flight: one access at a time, its request held
   wire eng_flight_v1 = dut.u_eng.prb_v_s1;
   wire eng_flight_v2 = dut.u_eng.prb_v_s2;
   wire eng_flight_done = dut.u_eng.prb_done_q;
+  wire eng_pend = dut.u_eng.prb_pend_q;
+  wire eng_after = dut.u_eng.prb_after_q;
 
   always @(*) begin
     if (rst_n && started_q) begin
@@ -338,6 +340,8 @@ module jl_prb_formal #(
           && !(eng_flight_v2 && eng_flight_done));
       h_eng_busy : assert (dut.u_eng.prb_busy_q == (eng_flight_v1 || eng_flight_v2 || eng_flight_done));
       h_eng_held : assert (!(eng_flight_v1 || eng_flight_v2 || eng_flight_done) || eng_req_q);
+      h_eng_pend : assert (!eng_pend || (eng_req_q && !dut.u_eng.prb_busy_q && !eng_after));
+      h_eng_after : assert (!eng_after || !dut.u_eng.prb_busy_q);
       h_init_held : assert (!(dut.u_eng.prb_init_q || dut.u_eng.prb_init_done_q) || eng_init_q);
       h_init_once : assert (!(dut.u_eng.prb_init_q && dut.u_eng.prb_init_done_q));
     end

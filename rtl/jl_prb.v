@@ -230,7 +230,10 @@ module jl_prb #(
   wire                     prb_eng_force;
   wire [  JL_HT_BANKS-1:0] prb_eng_banks;
   wire                     prb_eng_gnt;
-  wire [JL_HT_ENTRY_W-1:0] prb_eng_word;
+  wire [JL_HT_BANKS*JL_HT_ENTRY_W-1:0] prb_eng_word;
+  wire [          JL_HT_BANKS*AW-1:0] prb_eng_bucket;
+  wire [ JL_HT_BANKS*JL_HT_WAY_W-1:0] prb_eng_way;
+  wire [             JL_HT_BANKS-1:0] prb_eng_write;
   wire                     prb_init_busy;
   wire [           AW-1:0] prb_init_addr;
   wire                     prb_eng_ecc_v;
@@ -251,6 +254,7 @@ module jl_prb #(
       .upd_prb_write    (upd_prb_write),
       .upd_prb_bank     (upd_prb_bank),
       .upd_prb_bucket   (upd_prb_bucket),
+      .upd_prb_way      (upd_prb_way),
       .upd_prb_wdata    (upd_prb_wdata),
       .prb_upd_done     (prb_upd_done),
       .prb_upd_rdata    (prb_upd_rdata),
@@ -260,6 +264,9 @@ module jl_prb #(
       .eng_banks        (prb_eng_banks),
       .eng_gnt          (prb_eng_gnt),
       .wr_word          (prb_eng_word),
+      .wr_bucket        (prb_eng_bucket),
+      .wr_way           (prb_eng_way),
+      .wr_write         (prb_eng_write),
       .init_busy        (prb_init_busy),
       .init_addr        (prb_init_addr),
       .rd_data          (prb_rd_data),
@@ -317,20 +324,23 @@ module jl_prb #(
       wire [AW-1:0] prb_l0_addr = prb_l0_banks_a[bank_g] ? prb_l0_bucket_a : prb_l0_bucket_b;
       wire [AW-1:0] prb_l1_addr = prb_l1_banks_a[bank_g] ? prb_l1_bucket_a : prb_l1_bucket_b;
       wire prb_eng_here = prb_bank_eng[bank_g];
+      wire prb_eng_wr = prb_eng_write[bank_g];
+      wire [JL_HT_WAY_W-1:0] prb_eng_way_here = prb_eng_way[bank_g*JL_HT_WAY_W+:JL_HT_WAY_W];
 
       // The engine grant settles last, so its address sits at the far end of
       // the select. Init and the engine never share a bank with a lane.
       wire [AW-1:0] prb_addr = prb_bank_l0[bank_g] ? prb_l0_addr :
-          prb_bank_l1[bank_g] ? prb_l1_addr : prb_init_busy ? prb_init_addr : upd_prb_bucket;
-      wire [JL_HT_ENTRY_W-1:0] prb_wdata = prb_init_busy ? {JL_HT_ENTRY_W{1'b0}} : prb_eng_word;
+          prb_bank_l1[bank_g] ? prb_l1_addr : prb_init_busy ? prb_init_addr : prb_eng_bucket[bank_g*AW+:AW];
+      wire [JL_HT_ENTRY_W-1:0] prb_wdata = prb_init_busy ? {JL_HT_ENTRY_W{1'b0}} :
+          prb_eng_word[bank_g*JL_HT_ENTRY_W+:JL_HT_ENTRY_W];
 
       for (way_g = 0; way_g < JL_HT_WAYS; way_g = way_g + 1) begin : g_way
         localparam RAM_I = bank_g * JL_HT_WAYS + way_g;
 
         // an engine write enables only its own way
         assign prb_ram_en[RAM_I] = prb_init_busy || prb_bank_l0[bank_g] || prb_bank_l1[bank_g] ||
-            (prb_eng_here && (!upd_prb_write || (upd_prb_way == way_g)));
-        assign prb_ram_we[RAM_I] = prb_init_busy || (prb_eng_here && upd_prb_write);
+            (prb_eng_here && (!prb_eng_wr || (prb_eng_way_here == way_g)));
+        assign prb_ram_we[RAM_I] = prb_init_busy || (prb_eng_here && prb_eng_wr);
         assign prb_ram_addr[RAM_I*AW+:AW] = prb_addr;
 
         jl_ram_sp #(
