@@ -1011,6 +1011,20 @@ jl_upd to jl_prb
    in a cycle when no probe uses it, or ahead of the probes after 16 cycles
    of waiting. ``upd_prb_init_req`` writes every entry empty.
 
+   ``jl_prb`` registers a request in the cycle it rises, in a copy for the
+   request's bank that holds the bucket, the way, the write flag and the
+   write word with its check bits, which are encoded ahead of the register.
+   The bank grant, the RAM address, data and enable selects and the answer
+   work from this copy, so no engine port reaches a RAM pin in the cycle it
+   arrives. For a request that rises in cycle a at an idle bank, the RAM is
+   read or written at the end of a+1, the words are corrected in a+2, and
+   ``done`` is high in a+4. ``prb_upd_rdata`` comes from a register of its
+   own, loaded from the corrected words, which is placed at the port. A
+   request is loaded once. Nothing is loaded in the cycle after ``done``, so
+   a level still up there is not taken twice, and a new request that rises
+   in that cycle is loaded in the next one. Its waiting counts from the
+   cycle in which it rose.
+
 Timing at the boundaries
    ``rob_req_free_valid`` pulses the cycle after the response handshake,
    and a lookup accepted in cycle t is in ``rob_upd_pending`` from t+2, so
@@ -1140,8 +1154,8 @@ tree, against the clock at a register of the unit.
      - 1,267
      - 550
      - 400 / 1,117
-     - select between relocation and command, then check-bit encode and
-       bank steering to the RAMs in ``jl_prb``
+     - select between relocation and command, then check-bit encode into
+       the request copies of ``jl_prb``
    * - ``csr_lkp_enable``
      - ``csr_lkp_enable``
      - 917
@@ -1263,8 +1277,11 @@ synthesis estimate of 674 ps is over its 400 ps. The estimates are on ideal
 clocks without wires and with high fan-out nets unbuffered, so they
 overstate such nets. In the layout of ``jl_upd`` the state decode and the
 buffer tree behind it take 366 ps, and the port meets its budget by 24 ps.
-``jl_prb`` meets its side of the pair by 23 ps, on the check-bit encode and
-the steering of the write word to the bank RAMs. The layouts of ``jl_rob``,
+In ``jl_prb`` the port ends at the request copies, after the check-bit
+encode, and the RAM pins are driven from the copies, which have the whole
+cycle (see "jl_upd to jl_prb"). No engine path is among the worst of its
+layout, which meets the clock by 52 ps on ``prb_upd_rdata``, a register
+next to the port. The layouts of ``jl_rob``,
 ``jl_csr``, ``jl_idx``, ``jl_prb`` and ``jl_upd`` with these budgets are in
 the README.
 
