@@ -566,11 +566,15 @@ The stages ahead of the request register move on registered valids, and
 none is loaded over a lookup that stays:
 
 - P2 moves on only when the key register can take its slot.
-- The key register moves on only when the spare is empty. Its key then goes
-  to the request register if that is free (and no retry takes it), and to
-  the spare otherwise. It can take a new key when it is empty or hands its
-  key on in that cycle.
-- The spare goes only into the request register, ahead of the key register.
+- The key register moves on when the spare is empty or when its key goes
+  into the request register. With the spare empty, a key that does not win
+  the request register goes to the spare. The key register can take a new
+  key when it is empty, when the spare is empty, or when its key goes into
+  a request register that is empty or holds a younger request. A key that
+  leaves a full spare behind only on the grant leaves the key register
+  empty for a cycle, which keeps the grant off the pick.
+- The spare goes only into the request register, and stays while it loses
+  to an older candidate (see "Request and retry").
 
 When the request register stays busy, the spare fills, then the key
 register and P2 hold and the pick does not fire (level two fires only when
@@ -624,37 +628,57 @@ in the request register has not probed since its context was last written
 
 A retry is a candidate only when no older lookup of the lane is waiting
 outside the loop, that is, no ready slot and no slot in the pick's second
-stage is older than it. A retry that is not a candidate, or that loses to
-an older candidate, is not kept waiting either. Its lookup returns to the
-ready set: the context gets ``rem`` with the next length still in it and
-``top`` pointing at that length, and ``inflight`` is cleared. The context
-is written for every miss with lengths left, whether the retry gets in or
-not, so only the ``inflight`` bit depends on the choice. A returned lookup
-comes back through the pick, key and hash stages and reaches the request
-register four cycles later than a retry would.
+stage is older than it. The lane tests this in the read cycle for the probe
+in the read stage and registers the answer with the decision record, so the
+64-slot reduction stays off the request mux. The test is a cycle old when
+the retry uses it. An older lookup that returns to the ready set in the
+retry's read cycle (a return from the decision stage, the fall-back stage
+or a displacement) therefore does not hold that retry off, and the retry
+can take one more grant ahead of it. An older lookup that moves from P2
+into the key register in that cycle still holds the retry off, which makes
+no difference, because as a candidate it would win anyway.
+
+A retry that is not a candidate, or that loses to an older candidate, is
+not kept waiting either. Its lookup returns to the ready set: the context
+gets ``rem`` with the next length still in it and ``top`` pointing at that
+length, and ``inflight`` is cleared. The context is written for every miss
+with lengths left, whether the retry gets in or not, so only the
+``inflight`` bit depends on the choice. A returned lookup comes back
+through the pick, key and hash stages and reaches the request register
+four cycles later than a retry would.
 
 The key register moves on when the spare is empty or when it loads the
 request register itself, so an older lookup in the key register never
 waits behind a younger one in the spare. A spare or key that loses stays
 where it is.
 
+For example, take lookup X in slot 4 returning to the ready set while
+slots 6, 8 and 10 of the same lane go round the loop. The retries of 6, 8
+and 10 that were tested in a read cycle before X was ready still get in.
+Every later retry of theirs sees X ready or in P2 and returns, or meets X
+as an older candidate in the key register or the spare and loses, or finds
+X in the request register and cannot displace it. Once X is hashed it
+displaces any of their requests that is still waiting for its grant.
+
 Up to three lookups go round the request, read and decision stages, each
 with up to 47 lengths left. Once an older lookup of the lane is waiting,
 each of them gets at most one more grant, and an older lookup that reaches
 the key register or the spare takes the request register as soon as it is
-free or holds a younger request. So, in every cycle in which a lookup X
-has a probe ready in its lane and is not granted, the lane's register
-holds a lookup older than X, or X is in the register and an older request
-of the other lane or the engine takes one of its banks. The only younger
-probes that can be granted while X waits are the at most two that were in
-the key register and the spare before X was picked, and the at most three
-already past the grant when X became ready.
+free or holds a younger request. The only younger probes that can be
+granted while a lookup X of the lane waits are the at most two in the key
+register and the spare ahead of X when X reaches P2, and the at most three
+in the request, read and decision stages when X became ready. In every
+other cycle in which X has a probe ready and is not granted, X is on its
+way through the pick, key and hash stages, or the lane's register holds a
+lookup older than X, or X is in the register and an older request of the
+other lane or the engine takes one of its banks.
 
 Returns cost rate only under bank contention, where a retry would often
 meet a busy register anyway. The age compares start from registers (the
-slots of the decision, spare, key and request registers, the ready flags
-and the head) and run beside the arbitration, so only the last two levels
-of the request mux wait for the grant.
+slots of the decision, spare, key and request registers and the head, and
+the registered retry test) and run beside the arbitration. Only the load
+enable of the request register and the displacement of its lookup wait
+for the grant.
 
 Bank grant
 ~~~~~~~~~~
@@ -828,8 +852,10 @@ levels of simple gates plus register overhead fits. The longest stages:
   request mux (about 17 levels), which synthesis met with slack. The hash
   and the bank arbitration stay in different cycles, because together they
   would not fit.
-- Q is unchanged from the previous design apart from the retry source of
-  the age order, which adds two levels ahead of a register. The next-key
+- Q is unchanged from the previous design apart from the slot that the
+  age order at the banks takes from each lane. The lane picks it from the
+  candidates by six registered age compares, which adds about four levels
+  ahead of the register. The next-key
   logic (prefix OR, mask, about 9 levels) ends in registers and is off the
   RAM address path.
 - D is the RAM output (218 ps) plus 6 levels of select, then the longer of
@@ -841,8 +867,8 @@ levels of simple gates plus register overhead fits. The longest stages:
   ``jl_rob`` the head arrival, the take and the fan-out to the head pointer
   and slot flags add about 7. The next hop path is an 8-way AND-OR, the
   kind select and the merge, about 10 levels. The retry load waits for the
-  lane's grant (the request register must be free), about 13 levels to the
-  request mux. The fall-back decode (syndrome, flip, compare) is about 20
+  lane's grant (the request register must be free or hold a younger
+  request), about 13 levels to the request mux. The fall-back decode (syndrome, flip, compare) is about 20
   levels and ends in the fall-back register, which has the whole cycle.
 
 A full-size synthesis of ``jl_prb`` alone (see "Latency and timing as

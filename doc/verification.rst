@@ -114,7 +114,9 @@ lists is an error and fails the run.
        once must leave only with all of its answers
    * - unit/prb
      - longest-first probing against a model, duplicate copies during moves,
-       double-bit errors, engine preemption, credit returns
+       double-bit errors, engine preemption, credit returns, and the oldest
+       lookup granted within 24 cycles while both lanes contend for banks 0
+       and 1 with lookups of 48 probes
    * - unit/upd
      - statuses, relocations with every route always in one of its buckets,
        write order, fence, counter arithmetic, AXI rules, initialisation

@@ -284,7 +284,7 @@ module jl_prb_formal #(
 `define JL_LANE_FLOW(L, U) \
   assign lane_pick[L] = dut.U.prb_pick_onehot; \
   assign lane_bypass[L] = dut.U.prb_bypass; \
-  assign lane_stay[L] = {dut.U.prb_req_v_q && !dut.U.gnt, \
+  assign lane_stay[L] = {dut.U.prb_req_v_q && !dut.U.gnt && !dut.U.prb_req_load, \
       dut.U.prb_spare_v_q && !dut.U.prb_load_spare, dut.U.prb_key_v_s3 && !dut.U.prb_key_move, \
       dut.U.prb_pick_v_s2 && !dut.U.prb_pick_take};
 
@@ -323,6 +323,120 @@ module jl_prb_formal #(
           // stage i of lane l kept its lookup (P2, K, spare, request)
           assert (!lane_stay_q[l][i] || (lane_v[l][i] && lane_slot[l][i] == lane_keep_q[l][i]));
         end
+      end
+    end
+  end
+
+  // Request order. The request register loads the oldest candidate, a retry
+  // only when no older slot of its lane was ready or in P2 a cycle before,
+  // and a displaced or losing lookup is ready in the next cycle.
+  function automatic bit older(logic [6:0] a, logic [6:0] b, logic [6:0] from);
+    return ((a >= from) == (b >= from)) ? (a < b) : (a >= from);
+  endfunction
+
+  function automatic bit elder_waiting(logic [63:0] waiting, logic [6:0] slot, logic [6:0] from);
+    bit found = 1'b0;
+    for (int i = 0; i < 64; i++) begin
+      if (waiting[i] && older({i[5:0], slot[0]}, slot, from)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  logic [63:0] lane_waiting    [2];
+  logic [63:0] lane_waiting_q  [2];
+  logic [ 6:0] head_q;
+  logic        lane_take       [2];
+  logic [ 6:0] lane_next       [2];
+  logic        lane_gnt        [2];
+  logic        lane_retry_want [2];
+  logic        lane_retry_load [2];
+  logic        lane_key_move   [2];
+  logic        lane_retry_cand [2];
+  logic        lane_oust_q     [2];
+  logic [ 6:0] lane_oust_slot_q[2];
+  logic        lane_lost_q     [2];
+  logic [ 6:0] lane_lost_slot_q[2];
+
+`define JL_LANE_ORDER(L, U) \
+  assign lane_waiting[L] = (lane_act[L] & ~lane_infl[L]) | \
+      (dut.U.prb_pick_v_s2 ? 64'(1) << dut.U.prb_pick_idx_s2 : 64'(0)); \
+  assign lane_take[L] = dut.U.prb_req_load; \
+  assign lane_next[L] = dut.U.next_slot; \
+  assign lane_gnt[L] = dut.U.gnt; \
+  assign lane_retry_want[L] = dut.U.prb_retry_want; \
+  assign lane_retry_load[L] = dut.U.prb_retry_load; \
+  assign lane_key_move[L] = dut.U.prb_key_move;
+
+  `JL_LANE_ORDER(0, u_lane0)
+  `JL_LANE_ORDER(1, u_lane1)
+
+  always @(*) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_retry_cand[l] = lane_retry_want[l] &&
+          !elder_waiting(lane_waiting_q[l], lane_slot[l][5], head_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      for (int l = 0; l < 2; l++) begin
+        lane_waiting_q[l] <= '0;
+        lane_oust_q[l] <= 1'b0;
+        lane_lost_q[l] <= 1'b0;
+      end
+    end else begin
+      head_q <= dut.prb_head_q;
+      for (int l = 0; l < 2; l++) begin
+        lane_waiting_q[l] <= lane_waiting[l];
+        lane_oust_q[l] <= lane_v[l][3] && !lane_gnt[l] && lane_take[l];
+        lane_lost_q[l] <= lane_retry_want[l] && !lane_retry_load[l];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_oust_slot_q[l] <= lane_slot[l][3];
+      lane_lost_slot_q[l] <= lane_slot[l][5];
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started_q) begin
+      for (int l = 0; l < 2; l++) begin
+        // the oldest candidate goes first
+        assert (!lane_retry_load[l] ||
+            (lane_retry_cand[l] && lane_next[l] == lane_slot[l][5]));
+        assert (!(lane_take[l] && lane_v[l][2]) ||
+            lane_next[l] == lane_slot[l][2] || older(lane_next[l], lane_slot[l][2], dut.prb_head_q));
+        assert (!(lane_take[l] && lane_v[l][1]) ||
+            lane_next[l] == lane_slot[l][1] || older(lane_next[l], lane_slot[l][1], dut.prb_head_q));
+        assert (!(lane_take[l] && lane_retry_cand[l]) ||
+            lane_next[l] == lane_slot[l][5] || older(lane_next[l], lane_slot[l][5], dut.prb_head_q));
+        assert (!((!lane_v[l][3] || lane_gnt[l]) &&
+            (lane_retry_cand[l] || lane_v[l][2] || lane_v[l][1])) || lane_take[l]);
+        assert (!lane_take[l] ||
+            lane_retry_cand[l] || lane_v[l][2] || lane_v[l][1]);
+
+        // an ungranted request gives way only to an older candidate
+        assert (!(lane_v[l][3] && !lane_gnt[l] && lane_take[l]) ||
+            older(lane_next[l], lane_slot[l][3], dut.prb_head_q));
+        assert (!(lane_v[l][3] && !lane_gnt[l] && (
+            (lane_retry_cand[l] && older(lane_slot[l][5], lane_slot[l][3], dut.prb_head_q)) ||
+            (lane_v[l][2] && older(lane_slot[l][2], lane_slot[l][3], dut.prb_head_q)) ||
+            (lane_v[l][1] && older(lane_slot[l][1], lane_slot[l][3], dut.prb_head_q)))) ||
+            lane_take[l]);
+
+        // a displaced request and a losing retry are ready a cycle later
+        assert (!lane_oust_q[l] ||
+            (lane_act[l][lane_oust_slot_q[l][6:1]] && !lane_infl[l][lane_oust_slot_q[l][6:1]]));
+        assert (!lane_lost_q[l] ||
+            (lane_act[l][lane_lost_slot_q[l][6:1]] && !lane_infl[l][lane_lost_slot_q[l][6:1]]));
+
+        // the key register moves on when the spare is empty or it wins
+        assert (!(lane_v[l][1] && (!lane_v[l][2] ||
+            (lane_take[l] && lane_next[l] == lane_slot[l][1]))) || lane_key_move[l]);
       end
     end
   end
@@ -378,6 +492,9 @@ module jl_prb_formal #(
       c_fallback : cover (dut.u_lane1.prb_fb_v_q);
       c_hold : cover (dut.u_lane0.prb_hold_v_q);
       c_spare_full : cover (dut.u_lane0.prb_spare_v_q && dut.u_lane0.prb_key_v_s3);
+      c_displace : cover (dut.u_lane0.prb_req_oust);
+      c_retry_held_off : cover (dut.u_lane0.prb_retry_want && dut.u_lane0.prb_dec_behind_q);
+      c_key_over_spare : cover (dut.u_lane0.prb_load_key && dut.u_lane0.prb_spare_v_q);
     end
   end
 

@@ -2,10 +2,10 @@
 // probe loop around the lane's bank request. A lookup enters the loop from
 // the age pick, or straight from the filter stage when the lane has nothing
 // ready, and probes its longest remaining length. While a probe is in flight
-// the key and hash of the next length are prepared, so a miss goes straight
-// back to the bank request. The hit or miss is decided on the raw entries
-// when all eight are clean, and on the corrected entries a cycle later
-// otherwise.
+// the key and hash of the next length are prepared, so a miss can go
+// straight back to the bank request, which always goes to the oldest lookup
+// with a probe ready. The hit or miss is decided on the raw entries when all
+// eight are clean, and on the corrected entries a cycle later otherwise.
 module jl_prb_lane #(
     parameter LANE = 0,
     parameter HT_BUCKET_AW = 14
@@ -156,6 +156,16 @@ module jl_prb_lane #(
     end
   endfunction
 
+  // age order from the head, as at the banks
+  function f_older;
+    input [JL_SLOT_W-1:0] slot_a;
+    input [JL_SLOT_W-1:0] slot_b;
+    input [JL_SLOT_W-1:0] from;
+    begin
+      f_older = ((slot_a >= from) == (slot_b >= from)) ? (slot_a < slot_b) : (slot_a >= from);
+    end
+  endfunction
+
   // context
   reg [LANE_SLOTS-1:0] prb_active_q;
   reg [LANE_SLOTS-1:0] prb_inflight_q;
@@ -180,16 +190,28 @@ module jl_prb_lane #(
   reg prb_rd_v_q;
   reg prb_dec_v_q;
 
-  // The decision stage can hand a retry to the request register; it goes
-  // ahead of the spare and the hash stage.
+  // Request candidates are the retry from the decision stage, the spare and
+  // the key register. Their order is formed here from registers, and only
+  // the load enable waits for the grant.
   wire prb_retry_want;
   wire [T_W-1:0] prb_retry_tail;
-  wire prb_req_take = !prb_req_v_q || gnt;
-  wire prb_retry_load = prb_retry_want && prb_req_take;
-  wire prb_key_take = !prb_key_v_s3 || !prb_spare_v_q;
-  wire prb_key_move = prb_key_v_s3 && !prb_spare_v_q;
-  wire prb_load_spare = prb_req_take && !prb_retry_want && prb_spare_v_q;
-  wire prb_load_key = prb_req_take && !prb_retry_want && !prb_spare_v_q && prb_key_move;
+  wire prb_retry_cand;
+  wire prb_retry_win;
+  wire prb_spare_win;
+  wire prb_key_win;
+  wire prb_win_over_req;
+  wire prb_req_load;
+  wire prb_req_oust;
+  wire prb_retry_load = prb_req_load && prb_retry_win;
+  wire prb_load_spare = prb_req_load && prb_spare_win;
+  wire prb_load_key = prb_req_load && prb_key_win;
+  wire prb_key_move = prb_key_v_s3 && (!prb_spare_v_q || prb_load_key);
+
+  // With the spare full, the key register refills only when its key leaves
+  // without waiting for the grant, which keeps the grant off the pick. A key
+  // that leaves on the grant leaves the register empty for a cycle.
+  wire prb_key_take = !prb_key_v_s3 || !prb_spare_v_q ||
+      (prb_key_win && (!prb_req_v_q || prb_win_over_req));
   wire prb_pick_take = !prb_pick_v_s2 || prb_key_take;
   wire prb_pick_cand;
   wire prb_pick_fire;
@@ -242,6 +264,8 @@ module jl_prb_lane #(
       prb_key_v_s3 <= 1'b0;
     end else if (prb_key_take) begin
       prb_key_v_s3 <= prb_pick_v_s2 || prb_bypass;
+    end else if (prb_key_move) begin
+      prb_key_v_s3 <= 1'b0;
     end
   end
 
@@ -311,14 +335,40 @@ module jl_prb_lane #(
   reg [T_W-1:0] prb_req_q;
   reg [T_W-1:0] prb_spare_q;
 
+  wire [JL_SLOT_W-1:0] prb_req_slot = prb_req_q[T_SLOT+:JL_SLOT_W];
+  wire [JL_SLOT_W-1:0] prb_spare_slot = prb_spare_q[T_SLOT+:JL_SLOT_W];
+  wire [JL_SLOT_W-1:0] prb_retry_slot = prb_retry_tail[T_SLOT+:JL_SLOT_W];
+
+  // candidate ages, pair by pair
+  wire prb_retry_over_spare = f_older(prb_retry_slot, prb_spare_slot, head);
+  wire prb_retry_over_key = f_older(prb_retry_slot, prb_key_slot_s3, head);
+  wire prb_spare_over_key = f_older(prb_spare_slot, prb_key_slot_s3, head);
+  wire prb_retry_over_req = f_older(prb_retry_slot, prb_req_slot, head);
+  wire prb_spare_over_req = f_older(prb_spare_slot, prb_req_slot, head);
+  wire prb_key_over_req = f_older(prb_key_slot_s3, prb_req_slot, head);
+
+  // oldest candidate
+  assign prb_retry_win = prb_retry_cand && (!prb_spare_v_q || prb_retry_over_spare) &&
+      (!prb_key_v_s3 || prb_retry_over_key);
+  assign prb_spare_win = prb_spare_v_q && (!prb_retry_cand || !prb_retry_over_spare) &&
+      (!prb_key_v_s3 || prb_spare_over_key);
+  assign prb_key_win = prb_key_v_s3 && (!prb_retry_cand || !prb_retry_over_key) &&
+      (!prb_spare_v_q || !prb_spare_over_key);
+  assign prb_win_over_req = (prb_retry_win && prb_retry_over_req) ||
+      (prb_spare_win && prb_spare_over_req) || (prb_key_win && prb_key_over_req);
+
+  // An older candidate displaces an ungranted request, whose lookup goes
+  // back to the ready set.
+  assign prb_req_load = (prb_retry_cand || prb_spare_v_q || prb_key_v_s3) &&
+      (!prb_req_v_q || prb_win_over_req || gnt);
+  assign prb_req_oust = prb_req_v_q && prb_win_over_req && !gnt;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prb_req_v_q   <= 1'b0;
       prb_spare_v_q <= 1'b0;
     end else begin
-      if (prb_req_take) begin
-        prb_req_v_q <= prb_retry_want || prb_spare_v_q || prb_key_move;
-      end
+      prb_req_v_q <= prb_req_load || (prb_req_v_q && !gnt);
       if (prb_spare_v_q) begin
         prb_spare_v_q <= !prb_load_spare;
       end else begin
@@ -331,22 +381,18 @@ module jl_prb_lane #(
     if (!prb_spare_v_q && prb_key_move && !prb_load_key) begin
       prb_spare_q <= prb_key_tail;
     end
-    if (prb_retry_load) begin
-      prb_req_q <= prb_retry_tail;
-    end else if (prb_load_spare) begin
-      prb_req_q <= prb_spare_q;
-    end else if (prb_load_key) begin
-      prb_req_q <= prb_key_tail;
+    if (prb_req_load) begin
+      prb_req_q <= prb_retry_win ? prb_retry_tail : prb_spare_win ? prb_spare_q : prb_key_tail;
     end
   end
 
   assign req_valid = prb_req_v_q;
   assign req_banks = prb_req_q[T_BANKS+:JL_HT_BANKS];
   assign req_banks_a = prb_req_q[T_SELA+:JL_HT_BANKS];
-  assign req_take = prb_req_take;
-  assign next_slot    = prb_retry_want ? prb_retry_tail[T_SLOT+:JL_SLOT_W] :
-      prb_spare_v_q ? prb_spare_q[T_SLOT+:JL_SLOT_W] : prb_key_slot_s3;
-  assign req_slot = prb_req_q[T_SLOT+:JL_SLOT_W];
+  assign req_take = prb_req_load;
+  assign next_slot = prb_retry_win ? prb_retry_slot : prb_spare_win ? prb_spare_slot :
+      prb_key_slot_s3;
+  assign req_slot = prb_req_slot;
   assign req_bucket_a = prb_req_q[T_BKTA+:AW];
   assign req_bucket_b = prb_req_q[T_BKTB+:AW];
 
@@ -381,6 +427,30 @@ module jl_prb_lane #(
       prb_rd_next_pfx_q   <= prb_req_next_pfx;
       prb_rd_next_rem_q   <= prb_req_rem & prb_req_above;
       prb_rd_next_top_q   <= f_index(prb_req_next);
+    end
+  end
+
+  // Older lookups waiting in the ready set or in P2 hold off the retry of
+  // the probe now in the read stage. The test is registered a cycle ahead to
+  // keep the 64-slot reduction off the request mux, so a lookup that returns
+  // to the ready set in the read cycle does not hold the retry off.
+  wire [JL_SLOT_W-1:0] prb_rd_slot = prb_rd_q[T_SLOT+:JL_SLOT_W];
+  reg  [LANE_SLOTS-1:0] prb_rd_elder;
+  reg prb_dec_behind_q;
+  integer elder_i;
+
+  always @(*) begin
+    for (elder_i = 0; elder_i < LANE_SLOTS; elder_i = elder_i + 1) begin
+      prb_rd_elder[elder_i] = f_older({elder_i[IDX_W-1:0], LANE[0]}, prb_rd_slot, head);
+    end
+  end
+
+  wire prb_rd_behind = (|(prb_ready & prb_rd_elder)) ||
+      (prb_pick_v_s2 && f_older({prb_pick_idx_s2, LANE[0]}, prb_rd_slot, head));
+
+  always @(posedge clk) begin
+    if (prb_rd_v_q) begin
+      prb_dec_behind_q <= prb_rd_behind;
     end
   end
 
@@ -483,11 +553,12 @@ module jl_prb_lane #(
   wire prb_dec_all_clean = &prb_dec_clean_q;
   wire prb_fast = prb_dec_v_q && prb_dec_all_clean;
   wire prb_fast_end = prb_fast && (prb_dec_hit_q || !prb_dec_more);
-  wire prb_fast_ret = prb_retry_want && !prb_req_take;
+  wire prb_fast_ret = prb_retry_want && !prb_retry_load;
   wire prb_slow = prb_dec_v_q && !prb_dec_all_clean;
 
   assign prb_retry_want = prb_fast && !prb_dec_hit_q && prb_dec_more;
   assign prb_retry_tail = prb_dec_next_q;
+  assign prb_retry_cand = prb_retry_want && !prb_dec_behind_q;
 
   reg [JL_NH_W-1:0] prb_fast_nh;
   integer entry_i;
@@ -660,6 +731,7 @@ module jl_prb_lane #(
   // context flags
   wire [IDX_W-1:0] prb_dec_idx = prb_dec_slot[JL_SLOT_W-1:1];
   wire [IDX_W-1:0] prb_fb_idx = prb_fb_slot_q[JL_SLOT_W-1:1];
+  wire [IDX_W-1:0] prb_req_idx = prb_req_slot[JL_SLOT_W-1:1];
   integer slot_i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -679,6 +751,8 @@ module jl_prb_lane #(
         end else if ((prb_fb_v_q || prb_fb_ret_q) && (prb_fb_idx == slot_i[IDX_W-1:0])) begin
           prb_inflight_q[slot_i] <= 1'b0;
           if (prb_fb_v_q) prb_active_q[slot_i] <= 1'b0;
+        end else if (prb_req_oust && (prb_req_idx == slot_i[IDX_W-1:0])) begin
+          prb_inflight_q[slot_i] <= 1'b0;
         end
       end
     end

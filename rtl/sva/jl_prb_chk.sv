@@ -404,6 +404,10 @@ module jl_prb_lane_chk (
     input logic       req_take,
     input logic       gnt,
     input logic [6:0] req_slot,
+    input logic [6:0] next_slot,
+    input logic [6:0] head,
+    input logic       retry_want,
+    input logic       retry_load,
     input logic       rd_v,
     input logic [6:0] rd_slot,
     input logic       dec_v,
@@ -483,11 +487,84 @@ module jl_prb_lane_chk (
       spare_slot
   ));
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_v && !gnt |=> req_v && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) req_v && !gnt && !req_take |=> req_v && $stable(
       req_slot
   ));
-  a_req_take :
-  assert property (@(posedge clk) disable iff (!rst_n) req_take == (!req_v || gnt));
+  a_req_load :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |=> req_v && req_slot == $past(
+      next_slot
+  ));
+
+  // request order
+  function automatic bit older(logic [6:0] a, logic [6:0] b, logic [6:0] from);
+    return ((a >= from) == (b >= from)) ? (a < b) : (a >= from);
+  endfunction
+
+  // Lookups waiting outside the loop (ready or in P2), a cycle late as the
+  // lane sees them for a retry.
+  logic [63:0] waiting_q;
+  logic [ 6:0] waiting_head_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      waiting_head_q <= '0;
+    end else begin
+      waiting_q <= (active & ~inflight) | (pick_v ? 64'(1) << pick_slot[6:1] : '0);
+      waiting_head_q <= head;
+    end
+  end
+
+  function automatic bit elder_waiting(logic [63:0] waiting, logic [6:0] slot, logic [6:0] from);
+    for (int i = 0; i < 64; i++) begin
+      if (waiting[i] && older({i[5:0], slot[0]}, slot, from)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  wire retry_cand = retry_want && !elder_waiting(waiting_q, dec_slot, waiting_head_q);
+  wire req_free = !req_v || gnt;
+
+  a_retry_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_load |-> retry_cand && next_slot == dec_slot);
+  a_oldest_over_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take && spare_v |->
+      next_slot == spare_slot || older(next_slot, spare_slot, head));
+  a_oldest_over_key :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take && key_v |->
+      next_slot == key_slot || older(next_slot, key_slot, head));
+  a_oldest_over_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take && retry_cand |->
+      next_slot == dec_slot || older(next_slot, dec_slot, head));
+  a_take_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) req_free && (retry_cand || spare_v || key_v) |-> req_take);
+  a_take_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> retry_cand || spare_v || key_v);
+  a_displace_older :
+  assert property (@(posedge clk) disable iff (!rst_n) req_v && !gnt && req_take |->
+      older(next_slot, req_slot, head));
+  a_displace_when_older :
+  assert property (@(posedge clk) disable iff (!rst_n) req_v && !gnt && ((retry_cand && older(
+      dec_slot, req_slot, head
+  )) || (spare_v && older(
+      spare_slot, req_slot, head
+  )) || (key_v && older(
+      key_slot, req_slot, head
+  ))) |-> req_take);
+  a_displaced_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) req_v && !gnt && req_take |=> active[$past(
+      req_slot[6:1]
+  )] && !inflight[$past(
+      req_slot[6:1]
+  )]);
+  a_retry_lost_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_want && !retry_load |=> active[$past(
+      dec_slot[6:1]
+  )] && !inflight[$past(
+      dec_slot[6:1]
+  )]);
+  a_key_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) key_v && (!spare_v || (req_take && next_slot == key_slot)) |-> key_move);
   a_result_regs :
   assert property (@(posedge clk) disable iff (!rst_n) !(hold_v && (fb_v || fb_ret)) && !(fb_v && fb_ret));
 
@@ -513,9 +590,13 @@ bind jl_prb_lane jl_prb_lane_chk u_lane_chk (
     .spare_load (prb_load_spare),
     .spare_slot (prb_spare_q[T_SLOT+:7]),
     .req_v      (prb_req_v_q),
-    .req_take   (prb_req_take),
+    .req_take   (prb_req_load),
     .gnt        (gnt),
     .req_slot   (prb_req_q[T_SLOT+:7]),
+    .next_slot  (next_slot),
+    .head       (head),
+    .retry_want (prb_retry_want),
+    .retry_load (prb_retry_load),
     .rd_v       (prb_rd_v_q),
     .rd_slot    (prb_rd_q[T_SLOT+:7]),
     .dec_v      (prb_dec_v_q),

@@ -998,6 +998,75 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Oldest lookup under contention. With every key on banks 0 and 1 the two
+  // lanes take turns at the banks, and a lane keeps its loop full with the
+  // retries of three lookups. The oldest lookup in the unit must still be
+  // granted within a few cycles of the last grant, or of becoming the oldest.
+
+  localparam int OLDEST_GAP_MAX = 24;
+  localparam int CROWD_LOOKUPS = 256;
+  // lookups of 48 probes that the probe-work pool of 512 lets in at once
+  localparam int CROWD_IN_FLIGHT = 10;
+
+  bit oldest_watch = 0;
+  int oldest_slot = -1;
+  int unsigned oldest_since = 0;
+  int oldest_gap = 0;
+  int oldest_late = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && oldest_watch) begin
+      automatic int found = -1;
+      for (int unsigned q = rel_seq; q != alloc_seq; q++) begin
+        if (slot_state[q%SLOTS] == S_PROBE) begin
+          found = q % SLOTS;
+          break;
+        end
+      end
+      if (found != oldest_slot) begin
+        oldest_slot  = found;
+        oldest_since = cyc;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && oldest_watch && oldest_slot >= 0) begin
+      automatic bit granted =
+          (u_prb.prb_l0_req && u_prb.prb_l0_gnt && u_prb.prb_l0_slot == 7'(oldest_slot)) ||
+          (u_prb.prb_l1_req && u_prb.prb_l1_gnt && u_prb.prb_l1_slot == 7'(oldest_slot));
+      automatic int gap = cyc - oldest_since;
+      if (gap > oldest_gap) oldest_gap = gap;
+      if (gap == OLDEST_GAP_MAX + 1) begin
+        oldest_late++;
+        fail($sformatf("oldest lookup, slot %0d, not granted for %0d cycles", oldest_slot, gap));
+      end
+      if (granted) oldest_since = cyc;
+    end
+  end
+
+  task automatic crowd_phase();
+    bit [63:0] x = rand_addr(1);
+    bit [86:0] saved[72] = seed_row;
+    drain();
+    foreach (seed_row[i]) seed_row[i] = '0;
+    csr_seed = '0;
+    oldest_watch = 1;
+    for (int i = 0; i < CROWD_LOOKUPS; i++) begin
+      bit [63:0] pfx;
+      while (alloc_seq - rel_seq >= CROWD_IN_FLIGHT) @(negedge clk);
+      pfx = (x & keep_bits(21)) | (rand_addr(1) & ~keep_bits(21));
+      send_lookup(1, pfx, {48{1'b1}});
+    end
+    drain();
+    oldest_watch = 0;
+    seed_row = saved;
+    for (int i = 0; i < 72; i++) csr_seed[i*87+:87] = seed_row[i];
+    $display("oldest lookup under contention: longest wait for a grant %0d cycles, %0d over %0d",
+             oldest_gap, oldest_late, OLDEST_GAP_MAX);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // phases
 
   bit traffic_on = 0;
@@ -1074,6 +1143,9 @@ module tb;
     for (int w = 0; w < WAYS; w++)
     for (int a = 0; a < DEPTH; a++)
     if (ram_get(b, w, a) !== '0) fail($sformatf("entry %0d/%0d/%0d not empty after init", b, w, a));
+
+    // an empty table, so every probe misses
+    crowd_phase();
 
     // table with corrupted entries
     build_table((DEPTH < 64) ? DEPTH * 2 : 128, (DEPTH < 64) ? DEPTH * 3 : 192, 16);
