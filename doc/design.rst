@@ -100,8 +100,9 @@ both of its banks in the same cycle. The eight entries are compared
 with the key as they come out of the RAMs, next to the check of their
 syndromes. A clean match ends the lookup. On a miss the lookup goes
 straight back to the bank request with the key and hash of its next
-positive length, which were prepared while the probe was in flight, and
-when no length remains the short match from the index, or the default, is
+positive length, which were prepared while the probe was in flight,
+unless an older lookup of the lane is waiting, in which case it returns
+to the ready set. When no length remains the short match from the index, or the default, is
 the answer. A probe that found no clean match but read an uncorrectable
 entry ends the lookup with the error kind. The section "Probe loop" below
 gives the stages cycle by cycle.
@@ -172,9 +173,9 @@ positive answers still to pass reassembly. The new accounting only makes a
 lookup hold fewer credits for the same work, so the same pool admits more
 lookups but no more probing. Younger lookups reach ``jl_prb`` after X,
 because the filter stage releases in order. In X's lane the pick takes the
-oldest ready slot, the bypass is used only when no slot is ready, the
-request register goes to the oldest lookup with a probe ready (see
-"Request and retry"), and at the banks the older of the two lane requests
+oldest ready slot, the bypass is used only when the pick has no winner, the
+request register goes to the oldest candidate and the stages ahead of it
+give way to an older lookup (see "Request and retry"), and at the banks the older of the two lane requests
 goes first. So in every cycle
 in which X's next probe waits, an older probe is granted, or the engine
 takes a bank ahead of both lanes, which it does at most once in 17 cycles
@@ -246,6 +247,10 @@ terms are short. These cases are known:
   table counts 116, and the same credits can then delay X again as probes.
   A serial sum with this term holds the bound only up to a pool of about
   364.
+* A lookup that has passed the pick can be sent back through it by an
+  older lookup's displacement or give-way (see "Request and retry"), up
+  to two cycles each without an older grant. The count of such restarts
+  is bounded only by the older lookups' trips through the pick.
 * The engine can take one of X's banks ahead of both lanes every 17 cycles
   while X probes, about 19 times rather than 3, and a probe that reads a
   corrected entry takes one more cycle, up to 48 for X.
@@ -517,10 +522,11 @@ Context
 ~~~~~~~
 
 A lane holds one context per slot of its parity, 64 in all. The context is
-written when the lookup arrives and again only when the lookup returns to
-the ready set. While a lookup goes round the loop its state travels with
-its probe, so the context of a lookup in flight is stale and nothing reads
-it.
+written when the lookup arrives and again at every probe that misses with
+lengths left or reads an unclean entry, whether the lookup then stays in
+the loop or returns to the ready set. A lookup anywhere between the pick
+and the decision stage has therefore not probed since its context was last
+written, and its context is current whenever it returns.
 
 .. list-table::
    :header-rows: 1
@@ -537,11 +543,12 @@ it.
        the ready set or ends
    * - ``pos``
      - 48
-     - on arrival, and on return (the lengths not yet probed)
+     - on arrival, and at a miss with lengths left or an unclean probe
+       (the lengths not yet probed)
    * - ``top``
      - 6
-     - the cycle after arrival, and on return (index of the longest length
-       in ``pos``)
+     - the cycle after arrival, and with ``pos`` (index of the longest
+       length in ``pos``)
    * - ``pfx``, ``fam``
      - 65
      - on arrival (key-form prefix, unmasked)
@@ -563,26 +570,30 @@ Stage hand-over
 ~~~~~~~~~~~~~~~
 
 The stages ahead of the request register move on registered valids, and
-none is loaded over a lookup that stays:
+none is loaded over a lookup that stays in it. A stage whose lookup is
+younger than the one behind it gives way instead of holding it up.
+Neither give-way test waits for the grant:
 
-- P2 moves on only when the key register can take its slot.
-- The key register moves on when the spare is empty or when its key goes
-  into the request register. With the spare empty, a key that does not win
-  the request register goes to the spare. The key register can take a new
-  key when it is empty, when the spare is empty, or when its key goes into
-  a request register that is empty or holds a younger request. A key that
-  leaves a full spare behind only on the grant leaves the key register
-  empty for a cycle, which keeps the grant off the pick.
-- The spare goes only into the request register, and stays while it loses
-  to an older candidate (see "Request and retry").
+- P2 moves on when the key register can take its slot. When the pick's
+  winner is older than P2's slot, the pick fires in any case, P2 takes the
+  winner and its lookup returns to the ready set.
+- The key register moves on into the request register when its lookup is
+  the oldest candidate there (see "Request and retry"), and into the spare
+  when that is empty and not being loaded otherwise. When P2 holds an older
+  slot, the key register takes it and its own lookup returns to the ready
+  set, unless that lookup moves on in the same cycle. The key register can
+  take a new key when it is empty, hands its key on or gives way.
+- The spare goes only into the request register. It also takes the
+  request register's lookup when that is displaced.
 
 When the request register stays busy, the spare fills, then the key
-register and P2 hold and the pick does not fire (level two fires only when
-P2 can move). No lookup is dropped. The bypass loads the key register with
+register and P2 hold and the pick does not fire, unless an older lookup is
+behind them. No lookup is dropped. The bypass loads the key register with
 an arriving lookup only in a cycle in which P2 is empty, level one holds no
 winner (so nothing fires), and the key register is empty or hands its key on.
 Otherwise the arrival waits in the ready set, which is always possible
-because every slot has its context.
+because every slot has its context. A lookup that gives way has not probed
+since its context was last written (see "Context").
 
 Probe record
 ~~~~~~~~~~~~
@@ -613,72 +624,60 @@ never probes a length that longest-first order would not reach.
 Request and retry
 ~~~~~~~~~~~~~~~~~
 
-The request register is held until both banks are granted, and it always
-goes to the oldest lookup of the lane that has a hashed probe ready. Three
-sources can load it: a retry from the decision stage (a miss with lengths
-left), the spare register, which takes a hashed key when the request
-register was busy, and the hash stage. In each cycle the lane compares the
-ages of the valid candidates, counted from the head slot as at the banks,
-and the register takes the oldest of them when it is empty or granted in
-that cycle. It also takes a candidate older than its own ungranted request.
-That request is displaced: its lookup returns to the ready set and comes
-back through the pick. Its context is already current, because a lookup
-in the request register has not probed since its context was last written
-(on arrival, on a return, or at the miss that produced the retry).
+The request register is held until both banks are granted. Three sources
+can load it: a retry from the decision stage (a miss with lengths left),
+the spare register, and the key register through the hash stage. In each
+cycle the lane compares the ages of the valid candidates, counted from the
+head slot as at the banks, and the register takes the oldest of them when
+it is empty or granted in that cycle. It also takes a candidate older than
+its own ungranted request. That request is displaced into the spare with
+its hashed probe, and when the spare held another lookup that is not the
+one moving up, that lookup returns to the ready set. It is younger than
+the displaced one, because the spare only ever takes a lookup that is not
+older than the request it waits behind.
 
-A retry is a candidate only when no older lookup of the lane is waiting
-outside the loop, that is, no ready slot and no slot in the pick's second
-stage is older than it. The lane tests this in the read cycle for the probe
-in the read stage and registers the answer with the decision record, so the
-64-slot reduction stays off the request mux. The test is a cycle old when
-the retry uses it. An older lookup that returns to the ready set in the
-retry's read cycle (a return from the decision stage, the fall-back stage
-or a displacement) therefore does not hold that retry off, and the retry
-can take one more grant ahead of it. An older lookup that moves from P2
-into the key register in that cycle still holds the retry off, which makes
-no difference, because as a candidate it would win anyway.
+A retry is a candidate only when no older lookup of the lane was in the
+ready set or in P2 in the cycle of its read. The test is registered in the
+read stage, so that the reduction over the 64 ready flags stays off the
+request mux, and a lookup that becomes ready in the read cycle does not
+hold the retry off. A retry that is not a candidate, or that loses to an
+older candidate, is not kept waiting. Its lookup returns to the ready set
+and comes back through the pick, key and hash stages, four cycles later
+than a retry would reach the request register. A spare or key that loses
+stays where it is.
 
-A retry that is not a candidate, or that loses to an older candidate, is
-not kept waiting either. Its lookup returns to the ready set: the context
-gets ``rem`` with the next length still in it and ``top`` pointing at that
-length, and ``inflight`` is cleared. The context is written for every miss
-with lengths left, whether the retry gets in or not, so only the
-``inflight`` bit depends on the choice. A returned lookup comes back
-through the pick, key and hash stages and reaches the request register
-four cycles later than a retry would.
+These rules and the give-way rules of "Stage hand-over" keep a younger
+lookup from holding up an older one in the lane for more than a few
+cycles. Take a lookup X of the lane that is in the ready set. The pick
+fires it within two cycles (it is the oldest ready slot, and P2 gives way
+to it), the key register gives way to it in the next cycle, and then X is
+a candidate and displaces any younger request. Younger lookups in the read
+and decision stages do not get back in while X waits in the ready set or
+P2, because their retries are not candidates, and they lose to X once X is
+a candidate. So the younger probes granted in the lane during X's trip are
+at most one each from the request register, the spare, the key register
+and P2, one from an arrival that bypasses in the cycle after X returns
+(level one does not yet show X), and one retry whose read came before X
+returned. Once X is a candidate, the register holds X or an older lookup,
+and in every cycle in which X is in the register and not granted, an older
+request of the other lane or the engine takes one of its banks.
 
-The key register moves on when the spare is empty or when it loads the
-request register itself, so an older lookup in the key register never
-waits behind a younger one in the spare. A spare or key that loses stays
-where it is.
+A lookup can still be sent back through the pick after it has passed it,
+by three of the rules: a displacement that finds the spare held by a
+younger lookup, and the two give-ways. Each such restart is caused by an
+older lookup arriving behind it, and costs the restarted lookup up to two
+cycles in which no older probe of its lane is granted. The number of
+restarts is bounded by the trips of the older lookups through the pick,
+but no tighter bound is argued here (see "Probe-work credits").
 
-For example, take lookup X in slot 4 returning to the ready set while
-slots 6, 8 and 10 of the same lane go round the loop. The retries of 6, 8
-and 10 that were tested in a read cycle before X was ready still get in.
-Every later retry of theirs sees X ready or in P2 and returns, or meets X
-as an older candidate in the key register or the spare and loses, or finds
-X in the request register and cannot displace it. Once X is hashed it
-displaces any of their requests that is still waiting for its grant.
-
-Up to three lookups go round the request, read and decision stages, each
-with up to 47 lengths left. Once an older lookup of the lane is waiting,
-each of them gets at most one more grant, and an older lookup that reaches
-the key register or the spare takes the request register as soon as it is
-free or holds a younger request. The only younger probes that can be
-granted while a lookup X of the lane waits are the at most two in the key
-register and the spare ahead of X when X reaches P2, and the at most three
-in the request, read and decision stages when X became ready. In every
-other cycle in which X has a probe ready and is not granted, X is on its
-way through the pick, key and hash stages, or the lane's register holds a
-lookup older than X, or X is in the register and an older request of the
-other lane or the engine takes one of its banks.
-
-Returns cost rate only under bank contention, where a retry would often
-meet a busy register anyway. The age compares start from registers (the
-slots of the decision, spare, key and request registers and the head, and
-the registered retry test) and run beside the arbitration. Only the load
-enable of the request register and the displacement of its lookup wait
-for the grant.
+Returns and displacements happen under bank contention, where a retry
+would often meet a busy register anyway, and in the cycles after an older
+lookup's fall-back returns it to the ready set. The age compares start from
+registers (the slots of the decision, spare, key, P2 and request
+registers, the registered retry test and the head). The load of the
+request register, a displacement with its spare load and ``inflight``
+clear, and the key register's move into the spare follow the grant of the
+same cycle, a few levels after it.
 
 Bank grant
 ~~~~~~~~~~
@@ -686,9 +685,9 @@ Bank grant
 In ``jl_prb_arb`` a probe gets both of its banks or neither. The older of
 the two lane requests goes first, by an age order that is registered a
 cycle ahead from the slots that will be in the request registers (each
-lane reports whether its register loads, by a grant or a displacement,
-and the slot it loads), and the younger takes its banks when
-they do not overlap. The engine takes a bank that neither lane asks for, or
+lane reports every load of its register, into an empty register, on a
+grant or by a displacement, and the slot it loads), and the younger takes
+its banks when they do not overlap. The engine takes a bank that neither lane asks for, or
 its bank ahead of both lanes after it has waited ``JL_HOLD_WAIT`` (16)
 cycles. The RAMs read at the end of the grant cycle. Because a probe reads
 both of its key's buckets in one cycle from two different banks, the
@@ -761,9 +760,9 @@ can meet the fast result of the next probe. The registered result goes
 first, and the fast result of that cycle waits in a one-entry hold register
 for the next cycle. The hold register and the fall-back register are never
 full together: both would describe the probe of cycle t-1, which was either
-clean or not. An ECC fall-back therefore delays at most one other result of
-the lane by one cycle, and only while the lane produces results back to
-back.
+clean or not. After an ECC fall-back each result of the lane is one cycle
+late until the first cycle in which the lane has no decision result, so
+only a run of results back to back is delayed, each by one cycle.
 
 Result and release
 ~~~~~~~~~~~~~~~~~~
@@ -836,7 +835,8 @@ For an unloaded lookup whose first probe hits:
      - ``m_rsp_tvalid``
 
 A miss in cycle 4 with lengths left loads the request register with the
-prepared next length at the end of cycle 4, so the second probe is granted
+prepared next length at the end of cycle 4 (when no older lookup of the
+lane waits), so the second probe is granted
 in cycle 5, read in cycle 6 and decided in cycle 7, and its result gives
 ``m_rsp_tvalid`` in cycle 8. Each further probe adds three cycles. An
 unclean probe adds one cycle, and a fall-back miss with lengths left goes
