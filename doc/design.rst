@@ -582,7 +582,10 @@ Neither give-way test waits for the grant:
   when that is empty and not being loaded otherwise. When P2 holds an older
   slot, the key register takes it and its own lookup returns to the ready
   set, unless that lookup moves on in the same cycle. The key register can
-  take a new key when it is empty, hands its key on or gives way.
+  take a new key when it is empty, gives way, or hands its key on whatever
+  the grant. A key that leaves only because of the grant (into a granted
+  register, or into the spare because a displacement did not happen) leaves
+  the key register empty for a cycle, which keeps the grant off the pick.
 - The spare goes only into the request register. It also takes the
   request register's lookup when that is displaced.
 
@@ -675,9 +678,12 @@ would often meet a busy register anyway, and in the cycles after an older
 lookup's fall-back returns it to the ready set. The age compares start from
 registers (the slots of the decision, spare, key, P2 and request
 registers, the registered retry test and the head). The load of the
-request register, a displacement with its spare load and ``inflight``
-clear, and the key register's move into the spare follow the grant of the
-same cycle, a few levels after it.
+request register, a displacement with its spare load, the return of the
+spare's lookup, the key register's move into the spare and the return of
+a key that gives way follow the grant of the same cycle, a few levels
+after it. The P2 give-way compares the pick's level-two winner with P2's
+slot, so it follows the level-two pick and ends in the pick and context
+registers, away from the grant.
 
 Bank grant
 ~~~~~~~~~~

@@ -116,7 +116,11 @@ lists is an error and fails the run.
      - longest-first probing against a model, duplicate copies during moves,
        double-bit errors, engine preemption, credit returns, and the oldest
        lookup granted within 24 cycles while both lanes contend for banks 0
-       and 1 with lookups of 48 probes
+       and 1 with lookups of 48 probes. A lookup that returns through the
+       fall-back at every probe, behind six or one younger lookups of its
+       lane that lose the banks to three of the other lane, must be granted
+       within 12 cycles of its last grant, and every request it displaces
+       must wait in the spare, still in flight
    * - unit/upd
      - statuses, relocations with every route always in one of its buckets,
        write order, fence, counter arithmetic, AXI rules, initialisation

@@ -150,6 +150,10 @@ module jl_prb_formal #(
       assume (!busy_q[lkp1_slot] && lkp1_slot[0] && lkp1_pos != '0);
       assume (lkp1_family || lkp1_pos[47:16] == '0);
     end
+    // The head stays or steps past one slot that holds no lookup, as release
+    // does. Age order among the slots in use then never changes.
+    assume (head == dut.prb_head_q || (head == dut.prb_head_q + 7'd1 && !busy_q[dut.prb_head_q] &&
+        !(lkp_valid && lkp_slot == dut.prb_head_q) && !(lkp1_valid && lkp1_slot == dut.prb_head_q)));
     if (eng_req_q) assume (eng_req && eng_fields == eng_fields_q);
     if (eng_init_q) assume (eng_init_req);
     assume (!(eng_req && eng_init_req));
@@ -285,8 +289,9 @@ module jl_prb_formal #(
   assign lane_pick[L] = dut.U.prb_pick_onehot; \
   assign lane_bypass[L] = dut.U.prb_bypass; \
   assign lane_stay[L] = {dut.U.prb_req_v_q && !dut.U.gnt && !dut.U.prb_req_load, \
-      dut.U.prb_spare_v_q && !dut.U.prb_load_spare, dut.U.prb_key_v_s3 && !dut.U.prb_key_move, \
-      dut.U.prb_pick_v_s2 && !dut.U.prb_pick_take};
+      dut.U.prb_spare_v_q && !dut.U.prb_load_spare && !dut.U.prb_req_oust, \
+      dut.U.prb_key_v_s3 && !dut.U.prb_key_move && !dut.U.prb_key_ret, \
+      dut.U.prb_pick_v_s2 && !dut.U.prb_pick_accept};
 
   `JL_LANE_FLOW(0, u_lane0)
   `JL_LANE_FLOW(1, u_lane1)
@@ -329,7 +334,8 @@ module jl_prb_formal #(
 
   // Request order. The request register loads the oldest candidate, a retry
   // only when no older slot of its lane was ready or in P2 a cycle before,
-  // and a displaced or losing lookup is ready in the next cycle.
+  // a displaced request is in the spare in the next cycle, and a losing
+  // retry or a lookup that gives way is ready then.
   function automatic bit older(logic [6:0] a, logic [6:0] b, logic [6:0] from);
     return ((a >= from) == (b >= from)) ? (a < b) : (a >= from);
   endfunction
@@ -351,11 +357,17 @@ module jl_prb_formal #(
   logic        lane_retry_want [2];
   logic        lane_retry_load [2];
   logic        lane_key_move   [2];
+  logic        lane_oust       [2];
   logic        lane_retry_cand [2];
   logic        lane_oust_q     [2];
   logic [ 6:0] lane_oust_slot_q[2];
   logic        lane_lost_q     [2];
   logic [ 6:0] lane_lost_slot_q[2];
+  logic [ 2:0] lane_ret_q      [2];
+  logic [ 6:0] lane_ret_slot_q [2] [3];
+  logic        lane_key_gw_q   [2];
+  logic        lane_p2_gw_q    [2];
+  logic [ 6:0] lane_win_q      [2];
 
 `define JL_LANE_ORDER(L, U) \
   assign lane_waiting[L] = (lane_act[L] & ~lane_infl[L]) | \
@@ -365,7 +377,8 @@ module jl_prb_formal #(
   assign lane_gnt[L] = dut.U.gnt; \
   assign lane_retry_want[L] = dut.U.prb_retry_want; \
   assign lane_retry_load[L] = dut.U.prb_retry_load; \
-  assign lane_key_move[L] = dut.U.prb_key_move;
+  assign lane_key_move[L] = dut.U.prb_key_move; \
+  assign lane_oust[L] = dut.U.prb_req_oust;
 
   `JL_LANE_ORDER(0, u_lane0)
   `JL_LANE_ORDER(1, u_lane1)
@@ -377,6 +390,18 @@ module jl_prb_formal #(
     end
   end
 
+  // lookups sent back by the spare, the key register and P2
+  logic [2:0] lane_ret[2];
+  logic       lane_found[2];
+  logic [6:0] lane_win[2];
+
+  assign lane_ret[0] = {dut.u_lane0.prb_p2_ret, dut.u_lane0.prb_key_ret, dut.u_lane0.prb_spare_ret};
+  assign lane_ret[1] = {dut.u_lane1.prb_p2_ret, dut.u_lane1.prb_key_ret, dut.u_lane1.prb_spare_ret};
+  assign lane_found[0] = dut.u_lane0.prb_pick_found;
+  assign lane_found[1] = dut.u_lane1.prb_pick_found;
+  assign lane_win[0] = {dut.u_lane0.prb_pick_idx, 1'b0};
+  assign lane_win[1] = {dut.u_lane1.prb_pick_idx, 1'b1};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q <= '0;
@@ -384,6 +409,9 @@ module jl_prb_formal #(
         lane_waiting_q[l] <= '0;
         lane_oust_q[l] <= 1'b0;
         lane_lost_q[l] <= 1'b0;
+        lane_ret_q[l] <= '0;
+        lane_key_gw_q[l] <= 1'b0;
+        lane_p2_gw_q[l] <= 1'b0;
       end
     end else begin
       head_q <= dut.prb_head_q;
@@ -391,9 +419,32 @@ module jl_prb_formal #(
         lane_waiting_q[l] <= lane_waiting[l];
         lane_oust_q[l] <= lane_v[l][3] && !lane_gnt[l] && lane_take[l];
         lane_lost_q[l] <= lane_retry_want[l] && !lane_retry_load[l];
+        lane_ret_q[l] <= lane_ret[l];
+        lane_key_gw_q[l] <= lane_v[l][1] && lane_v[l][0] &&
+            older(lane_slot[l][0], lane_slot[l][1], dut.prb_head_q);
+        lane_p2_gw_q[l] <= lane_v[l][0] && lane_found[l] &&
+            older(lane_win[l], lane_slot[l][0], dut.prb_head_q);
       end
     end
   end
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_ret_slot_q[l][0] <= lane_slot[l][2];
+      lane_ret_slot_q[l][1] <= lane_slot[l][1];
+      lane_ret_slot_q[l][2] <= lane_slot[l][0];
+      lane_win_q[l] <= lane_win[l];
+    end
+  end
+
+  // slots of a lane in a stage up to the fall-back register, one-hot
+  function automatic logic [63:0] lane_places(logic [STAGES-1:0] v, logic [6:0] slot[STAGES]);
+    logic [63:0] places = '0;
+    for (int i = 0; i < STAGES - 1; i++) begin
+      if (v[i]) places[slot[i][6:1]] = 1'b1;
+    end
+    return places;
+  endfunction
 
   always @(posedge clk) begin
     for (int l = 0; l < 2; l++) begin
@@ -428,15 +479,34 @@ module jl_prb_formal #(
             (lane_v[l][1] && older(lane_slot[l][1], lane_slot[l][3], dut.prb_head_q)))) ||
             lane_take[l]);
 
-        // a displaced request and a losing retry are ready a cycle later
+        // a displaced request waits in the spare, a losing retry is ready
         assert (!lane_oust_q[l] ||
-            (lane_act[l][lane_oust_slot_q[l][6:1]] && !lane_infl[l][lane_oust_slot_q[l][6:1]]));
+            (lane_v[l][2] && lane_slot[l][2] == lane_oust_slot_q[l]));
         assert (!lane_lost_q[l] ||
             (lane_act[l][lane_lost_slot_q[l][6:1]] && !lane_infl[l][lane_lost_slot_q[l][6:1]]));
 
-        // the key register moves on when the spare is empty or it wins
-        assert (!(lane_v[l][1] && (!lane_v[l][2] ||
+        // the spare is never older than the request it waits behind
+        assert (!lane_v[l][2] ||
+            (lane_v[l][3] && older(lane_slot[l][3], lane_slot[l][2], dut.prb_head_q)));
+
+        // the key register moves on when the spare is empty and not taking a
+        // displaced request, or when it wins
+        assert (!(lane_v[l][1] && ((!lane_v[l][2] && !lane_oust[l]) ||
             (lane_take[l] && lane_next[l] == lane_slot[l][1]))) || lane_key_move[l]);
+
+        // P2 and the key register give way to an older lookup behind them
+        assert (!lane_key_gw_q[l] ||
+            !(lane_v[l][1] && lane_slot[l][1] == lane_ret_slot_q[l][1]));
+        assert (!lane_p2_gw_q[l] ||
+            (lane_v[l][0] && lane_slot[l][0] == lane_win_q[l]));
+        for (int r = 0; r < 3; r++) begin
+          assert (!lane_ret_q[l][r] ||
+              (lane_act[l][lane_ret_slot_q[l][r][6:1]] && !lane_infl[l][lane_ret_slot_q[l][r][6:1]]));
+        end
+
+        // every active slot is ready or in exactly one stage
+        assert ((lane_places(lane_v[l], lane_slot[l]) |
+            (lane_act[l] & ~lane_infl[l])) == lane_act[l]);
       end
     end
   end
@@ -476,6 +546,8 @@ module jl_prb_formal #(
           && (bank_l1 & bank_eng) == '0);
       a_init_alone : assert (!init_busy || (!issue0 && !issue1 && !dut.prb_eng_gnt));
       a_done_req : assert (!eng_done || eng_req);
+      a_arb_order : assert (!(dut.prb_l0_req && dut.prb_l1_req) ||
+          dut.u_arb.prb_l0_older_q == older(dut.prb_l0_slot, dut.prb_l1_slot, dut.prb_head_q));
     end
   end
 
@@ -495,6 +567,11 @@ module jl_prb_formal #(
       c_displace : cover (dut.u_lane0.prb_req_oust);
       c_retry_held_off : cover (dut.u_lane0.prb_retry_want && dut.u_lane0.prb_dec_behind_q);
       c_key_over_spare : cover (dut.u_lane0.prb_load_key && dut.u_lane0.prb_spare_v_q);
+      c_swap : cover (dut.u_lane0.prb_req_oust && dut.u_lane0.prb_spare_win);
+      c_spare_ret : cover (dut.u_lane0.prb_spare_ret);
+      c_key_ret : cover (dut.u_lane0.prb_key_ret);
+      c_key_gives_way_moves : cover (dut.u_lane0.prb_key_yield && dut.u_lane0.prb_key_move);
+      c_p2_ret : cover (dut.u_lane1.prb_p2_ret);
     end
   end
 

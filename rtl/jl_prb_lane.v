@@ -185,6 +185,7 @@ module jl_prb_lane #(
   reg prb_pick_v_s2;
   reg [IDX_W-1:0] prb_pick_idx_s2;
   reg prb_key_v_s3;
+  reg [JL_SLOT_W-1:0] prb_key_slot_s3;
   reg prb_req_v_q;
   reg prb_spare_v_q;
   reg prb_rd_v_q;
@@ -205,18 +206,39 @@ module jl_prb_lane #(
   wire prb_retry_load = prb_req_load && prb_retry_win;
   wire prb_load_spare = prb_req_load && prb_spare_win;
   wire prb_load_key = prb_req_load && prb_key_win;
-  wire prb_key_move = prb_key_v_s3 && (!prb_spare_v_q || prb_load_key);
 
-  // With the spare full, the key register refills only when its key leaves
-  // without waiting for the grant, which keeps the grant off the pick. A key
-  // that leaves on the grant leaves the register empty for a cycle.
-  wire prb_key_take = !prb_key_v_s3 || !prb_spare_v_q ||
-      (prb_key_win && (!prb_req_v_q || prb_win_over_req));
+  // A displaced request goes into the spare, which sends a spare that does
+  // not move up back to the ready set.
+  wire prb_spare_ret = prb_spare_v_q && prb_req_oust && !prb_spare_win;
+  wire prb_key_to_spare = prb_key_v_s3 && !prb_spare_v_q && !prb_load_key && !prb_req_oust;
+  wire prb_key_move = prb_load_key || prb_key_to_spare;
+
+  // give-way of the key register to an older lookup in P2
+  wire [JL_SLOT_W-1:0] prb_pick_slot_s2 = {prb_pick_idx_s2, LANE[0]};
+  wire prb_key_yield = prb_pick_v_s2 && prb_key_v_s3 &&
+      f_older(prb_pick_slot_s2, prb_key_slot_s3, head);
+  wire prb_key_ret = prb_key_yield && !prb_key_move;
+
+  // The key register refills only when its key surely leaves or gives way,
+  // decided without the grant, which keeps the grant off the pick. A key
+  // that leaves only on the grant leaves the register empty for a cycle.
+  wire prb_key_sure = (prb_key_win && (!prb_req_v_q || prb_win_over_req)) ||
+      (!prb_spare_v_q && !(prb_req_v_q && prb_win_over_req));
+  wire prb_key_take = !prb_key_v_s3 || prb_key_yield || prb_key_sure;
   wire prb_pick_take = !prb_pick_v_s2 || prb_key_take;
   wire prb_pick_cand;
+  wire prb_pick_found;
   wire prb_pick_fire;
   wire [IDX_W-1:0] prb_pick_idx;
   wire [LANE_SLOTS-1:0] prb_pick_onehot;
+
+  // P2 gives way to an older level-two winner, whose fire then does not wait
+  // for the key register. The compare follows the level-two pick and stays
+  // off the grant.
+  wire prb_p2_yield = prb_pick_v_s2 && prb_pick_found &&
+      f_older({prb_pick_idx, LANE[0]}, prb_pick_slot_s2, head);
+  wire prb_pick_accept = prb_pick_take || prb_p2_yield;
+  wire prb_p2_ret = prb_p2_yield && !prb_pick_take;
 
   wire prb_bypass = in_valid && !prb_pick_v_s2 && !prb_pick_cand && prb_key_take;
 
@@ -228,8 +250,9 @@ module jl_prb_lane #(
       .rst_n      (rst_n),
       .ready      (prb_ready),
       .head       (head),
-      .accept     (prb_pick_take),
+      .accept     (prb_pick_accept),
       .cand       (prb_pick_cand),
+      .found      (prb_pick_found),
       .fire       (prb_pick_fire),
       .fire_onehot(prb_pick_onehot),
       .fire_idx   (prb_pick_idx)
@@ -239,7 +262,7 @@ module jl_prb_lane #(
     if (!rst_n) begin
       prb_pick_v_s2   <= 1'b0;
       prb_pick_idx_s2 <= {IDX_W{1'b0}};
-    end else if (prb_pick_take) begin
+    end else if (prb_pick_accept) begin
       prb_pick_v_s2   <= prb_pick_fire;
       prb_pick_idx_s2 <= prb_pick_idx;
     end
@@ -252,7 +275,6 @@ module jl_prb_lane #(
   wire                 prb_sel_fam = prb_ctx_fam_q[prb_pick_idx_s2];
   wire [  SHORT_W-1:0] prb_sel_short = prb_ctx_short_q[prb_pick_idx_s2];
 
-  reg  [JL_SLOT_W-1:0] prb_key_slot_s3;
   reg                  prb_key_fam_s3;
   reg  [ JL_NLONG-1:0] prb_key_first_s3;
   reg  [ JL_PFX_W-1:0] prb_key_pfx_s3;
@@ -272,7 +294,7 @@ module jl_prb_lane #(
   always @(posedge clk) begin
     if (prb_key_take) begin
       if (prb_pick_v_s2) begin
-        prb_key_slot_s3  <= {prb_pick_idx_s2, LANE[0]};
+        prb_key_slot_s3  <= prb_pick_slot_s2;
         prb_key_fam_s3   <= prb_sel_fam;
         prb_key_first_s3 <= f_onehot(prb_sel_top);
         prb_key_pfx_s3   <= prb_sel_pfx & f_keep(prb_sel_top);
@@ -357,8 +379,7 @@ module jl_prb_lane #(
   assign prb_win_over_req = (prb_retry_win && prb_retry_over_req) ||
       (prb_spare_win && prb_spare_over_req) || (prb_key_win && prb_key_over_req);
 
-  // An older candidate displaces an ungranted request, whose lookup goes
-  // back to the ready set.
+  // An older candidate displaces an ungranted request into the spare.
   assign prb_req_load = (prb_retry_cand || prb_spare_v_q || prb_key_v_s3) &&
       (!prb_req_v_q || prb_win_over_req || gnt);
   assign prb_req_oust = prb_req_v_q && prb_win_over_req && !gnt;
@@ -369,16 +390,20 @@ module jl_prb_lane #(
       prb_spare_v_q <= 1'b0;
     end else begin
       prb_req_v_q <= prb_req_load || (prb_req_v_q && !gnt);
-      if (prb_spare_v_q) begin
+      if (prb_req_oust) begin
+        prb_spare_v_q <= 1'b1;
+      end else if (prb_spare_v_q) begin
         prb_spare_v_q <= !prb_load_spare;
       end else begin
-        prb_spare_v_q <= prb_key_move && !prb_load_key;
+        prb_spare_v_q <= prb_key_to_spare;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (!prb_spare_v_q && prb_key_move && !prb_load_key) begin
+    if (prb_req_oust) begin
+      prb_spare_q <= prb_req_q;
+    end else if (prb_key_to_spare) begin
       prb_spare_q <= prb_key_tail;
     end
     if (prb_req_load) begin
@@ -446,7 +471,7 @@ module jl_prb_lane #(
   end
 
   wire prb_rd_behind = (|(prb_ready & prb_rd_elder)) ||
-      (prb_pick_v_s2 && f_older({prb_pick_idx_s2, LANE[0]}, prb_rd_slot, head));
+      (prb_pick_v_s2 && f_older(prb_pick_slot_s2, prb_rd_slot, head));
 
   always @(posedge clk) begin
     if (prb_rd_v_q) begin
@@ -731,7 +756,8 @@ module jl_prb_lane #(
   // context flags
   wire [IDX_W-1:0] prb_dec_idx = prb_dec_slot[JL_SLOT_W-1:1];
   wire [IDX_W-1:0] prb_fb_idx = prb_fb_slot_q[JL_SLOT_W-1:1];
-  wire [IDX_W-1:0] prb_req_idx = prb_req_slot[JL_SLOT_W-1:1];
+  wire [IDX_W-1:0] prb_spare_idx = prb_spare_slot[JL_SLOT_W-1:1];
+  wire [IDX_W-1:0] prb_key_idx = prb_key_slot_s3[JL_SLOT_W-1:1];
   integer slot_i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -751,7 +777,9 @@ module jl_prb_lane #(
         end else if ((prb_fb_v_q || prb_fb_ret_q) && (prb_fb_idx == slot_i[IDX_W-1:0])) begin
           prb_inflight_q[slot_i] <= 1'b0;
           if (prb_fb_v_q) prb_active_q[slot_i] <= 1'b0;
-        end else if (prb_req_oust && (prb_req_idx == slot_i[IDX_W-1:0])) begin
+        end else if ((prb_spare_ret && (prb_spare_idx == slot_i[IDX_W-1:0])) ||
+            (prb_key_ret && (prb_key_idx == slot_i[IDX_W-1:0])) ||
+            (prb_p2_ret && (prb_pick_idx_s2 == slot_i[IDX_W-1:0]))) begin
           prb_inflight_q[slot_i] <= 1'b0;
         end
       end

@@ -12,6 +12,7 @@ module jl_prb_pick #(
     input  wire [ 6:0] head,
     input  wire        accept,
     output wire        cand,
+    output wire        found,
     output wire        fire,
     output wire [63:0] fire_onehot,
     output wire [ 5:0] fire_idx
@@ -115,7 +116,8 @@ module jl_prb_pick #(
   end
 
   assign cand        = prb_any_hi || (|prb_lo_s1);
-  assign fire        = (|prb_grp_pick) && accept;
+  assign found       = |prb_grp_pick;
+  assign fire        = found && accept;
   assign fire_onehot = prb_pick_onehot & {LANE_SLOTS{accept}};
   assign fire_idx    = {f_encode(prb_grp_pick), f_encode(prb_member)};
 

@@ -393,15 +393,21 @@ module jl_prb_lane_chk (
     input logic       pick_v,
     input logic       pick_take,
     input logic [6:0] pick_slot,
+    input logic       pick_found,
+    input logic       pick_ret,
+    input logic [6:0] pick_win_slot,
     input logic       key_v,
     input logic       key_take,
     input logic       key_move,
+    input logic       key_ret,
     input logic [6:0] key_slot,
     input logic       spare_v,
     input logic       spare_load,
+    input logic       spare_ret,
     input logic [6:0] spare_slot,
     input logic       req_v,
     input logic       req_take,
+    input logic       req_oust,
     input logic       gnt,
     input logic [6:0] req_slot,
     input logic [6:0] next_slot,
@@ -475,15 +481,15 @@ module jl_prb_lane_chk (
       pick_slot
   ));
   a_key_held :
-  assert property (@(posedge clk) disable iff (!rst_n) key_v && !key_move |=> key_v && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) key_v && !key_move && !key_ret |=> key_v && $stable(
       key_slot
   ));
   a_key_load :
-  assert property (@(posedge clk) disable iff (!rst_n) key_take |-> !key_v || key_move);
+  assert property (@(posedge clk) disable iff (!rst_n) key_take |-> !key_v || key_move || key_ret);
   a_bypass_alone :
   assert property (@(posedge clk) disable iff (!rst_n) bypass |-> !pick_v && pick_onehot == '0 && key_take);
   a_spare_held :
-  assert property (@(posedge clk) disable iff (!rst_n) spare_v && !spare_load |=> spare_v && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) spare_v && !spare_load && !req_oust |=> spare_v && $stable(
       spare_slot
   ));
   a_req_held :
@@ -551,11 +557,23 @@ module jl_prb_lane_chk (
   )) || (key_v && older(
       key_slot, req_slot, head
   ))) |-> req_take);
-  a_displaced_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) req_v && !gnt && req_take |=> active[$past(
-      req_slot[6:1]
+  a_oust_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) req_oust == (req_v && !gnt && req_take));
+  a_displaced_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) req_oust |=> spare_v && spare_slot == $past(
+      req_slot
+  ));
+  a_spare_younger :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_v |-> req_v && older(
+      req_slot, spare_slot, head
+  ));
+  a_spare_ret :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_ret == (req_oust && spare_v && next_slot != spare_slot));
+  a_spare_ret_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_ret |=> active[$past(
+      spare_slot[6:1]
   )] && !inflight[$past(
-      req_slot[6:1]
+      spare_slot[6:1]
   )]);
   a_retry_lost_ready :
   assert property (@(posedge clk) disable iff (!rst_n) retry_want && !retry_load |=> active[$past(
@@ -564,7 +582,50 @@ module jl_prb_lane_chk (
       dec_slot[6:1]
   )]);
   a_key_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) key_v && (!spare_v || (req_take && next_slot == key_slot)) |-> key_move);
+  assert property (@(posedge clk) disable iff (!rst_n) key_v && ((!spare_v && !req_oust) || (req_take && next_slot == key_slot)) |-> key_move);
+
+  // give-way to an older lookup directly behind
+  a_key_gives_way :
+  assert property (@(posedge clk) disable iff (!rst_n) key_v && pick_v && older(
+      pick_slot, key_slot, head
+  ) |=> !(key_v && key_slot == $past(
+      key_slot
+  )));
+  a_key_ret :
+  assert property (@(posedge clk) disable iff (!rst_n) key_ret |=> active[$past(
+      key_slot[6:1]
+  )] && !inflight[$past(
+      key_slot[6:1]
+  )]);
+  a_pick_gives_way :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_v && pick_found && older(
+      pick_win_slot, pick_slot, head
+  ) |=> pick_v && pick_slot == $past(
+      pick_win_slot
+  ));
+  a_pick_ret :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_ret |=> active[$past(
+      pick_slot[6:1]
+  )] && !inflight[$past(
+      pick_slot[6:1]
+  )]);
+
+  // Every active slot is in exactly one place: the ready set, P2, the key,
+  // spare, request, read or decision register, or the fall-back register.
+  function automatic bit one_place(logic [63:0] act, logic [63:0] infl,
+                                   logic [STAGES-1:0] v, logic [6:0] slot[STAGES]);
+    for (int i = 0; i < 64; i++) begin
+      int places = (act[i] && !infl[i]) ? 1 : 0;
+      for (int j = 0; j < STAGES - 1; j++) begin
+        if (v[j] && slot[j][6:1] == i[5:0]) places++;
+      end
+      if (places != (act[i] ? 1 : 0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) one_place(active, inflight, stage_v, stage_slot));
   a_result_regs :
   assert property (@(posedge clk) disable iff (!rst_n) !(hold_v && (fb_v || fb_ret)) && !(fb_v && fb_ret));
 
@@ -580,17 +641,23 @@ bind jl_prb_lane jl_prb_lane_chk u_lane_chk (
     .pick_last  (u_pick.prb_last_q),
     .bypass     (prb_bypass),
     .pick_v     (prb_pick_v_s2),
-    .pick_take  (prb_pick_take),
-    .pick_slot  ({prb_pick_idx_s2, LANE[0]}),
+    .pick_take  (prb_pick_accept),
+    .pick_slot  (prb_pick_slot_s2),
+    .pick_found (prb_pick_found),
+    .pick_ret   (prb_p2_ret),
+    .pick_win_slot({prb_pick_idx, LANE[0]}),
     .key_v      (prb_key_v_s3),
     .key_take   (prb_key_take),
     .key_move   (prb_key_move),
+    .key_ret    (prb_key_ret),
     .key_slot   (prb_key_slot_s3),
     .spare_v    (prb_spare_v_q),
     .spare_load (prb_load_spare),
+    .spare_ret  (prb_spare_ret),
     .spare_slot (prb_spare_q[T_SLOT+:7]),
     .req_v      (prb_req_v_q),
     .req_take   (prb_req_load),
+    .req_oust   (prb_req_oust),
     .gnt        (gnt),
     .req_slot   (prb_req_q[T_SLOT+:7]),
     .next_slot  (next_slot),

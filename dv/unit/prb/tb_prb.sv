@@ -1067,6 +1067,109 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Older lookup behind younger ones. Lookup X of lane 0 is the oldest in the
+  // unit, and every one of its probes reads a flipped bit, so it goes round
+  // through the fall-back and the pick. Lane 1 keeps three lookups older than
+  // the rest of lane 0 at the banks, so lane 0's younger lookups never win
+  // the banks. With six of them they fill the request, spare, key and P2,
+  // with one only the request. X must still be granted within a few cycles
+  // of coming back, and a request that X displaces must keep its probe in
+  // the spare.
+
+  localparam int BEHIND_GAP_MAX = 12;
+  // probe record layout of the lane, for the spare's slot
+  localparam int REC_SLOT = 169 + 2 * AW;
+
+  bit behind_watch = 0;
+  int behind_slot = -1;
+  int unsigned behind_last = 0;
+  int behind_gap = 0;
+  int behind_grants = 0;
+  int displaced = 0;
+  bit req_wait_q = 0;
+  bit [6:0] req_slot_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && behind_watch && behind_slot >= 0) begin
+      automatic bit req = u_prb.prb_l0_req;
+      automatic bit [6:0] slot = u_prb.prb_l0_slot;
+
+      // wait of X between grants
+      if (req && u_prb.prb_l0_gnt && slot == 7'(behind_slot)) begin
+        if (behind_grants > 0 && cyc - behind_last > behind_gap) behind_gap = cyc - behind_last;
+        behind_grants++;
+        behind_last = cyc;
+      end else if (behind_grants > 0 && slot_state[behind_slot] == S_PROBE &&
+                   cyc - behind_last == BEHIND_GAP_MAX + 1) begin
+        fail($sformatf("lookup %0d behind younger ones not granted for %0d cycles", behind_slot,
+                       BEHIND_GAP_MAX + 1));
+      end
+
+      // a request that left without a grant waits in the spare, still in flight
+      if (req_wait_q && (!req || slot != req_slot_q)) begin
+        displaced++;
+        if (!u_prb.u_lane0.prb_spare_v_q ||
+            u_prb.u_lane0.prb_spare_q[REC_SLOT+:7] != req_slot_q ||
+            !u_prb.u_lane0.prb_inflight_q[req_slot_q[6:1]])
+          fail($sformatf("displaced request of slot %0d is not in the spare", req_slot_q));
+      end
+      req_wait_q = req && !u_prb.prb_l0_gnt;
+      req_slot_q = slot;
+    end else begin
+      req_wait_q = 0;
+    end
+  end
+
+  task automatic behind_phase(int younger);
+    bit [86:0] saved[72] = seed_row;
+    bit [63:0] pfx;
+    drain();
+    displaced = 0;
+
+    // bucket 0 of banks 0 and 1 for every key, bucket 1 for prefix bit 63
+    foreach (seed_row[i]) seed_row[i] = '0;
+    seed_row[63][56] = 1'b1;
+    seed_row[63][73] = 1'b1;
+    for (int i = 0; i < 72; i++) csr_seed[i*87+:87] = seed_row[i];
+    flips[0][0][1] = 96'd1 << $urandom_range(95);
+    ram_put(0, 0, 1, shadow[0][0][1] ^ flips[0][0][1]);
+
+    // X, then three of lane 1, then the younger ones of lane 0
+    if (alloc_seq % 2 == 1) skip_slot();
+    behind_slot = alloc_seq % SLOTS;
+    behind_grants = 0;
+    behind_gap = 0;
+    behind_watch = 1;
+    pfx = rand_addr(1);
+    pfx[63] = 1'b1;
+    send_lookup(1, pfx, {48{1'b1}});
+    for (int i = 0; i < 3; i++) begin
+      pfx = rand_addr(1);
+      pfx[63] = 1'b0;
+      send_lookup(1, pfx, {48{1'b1}});
+      if (i < 2) skip_slot();
+    end
+    for (int i = 0; i < younger; i++) begin
+      pfx = rand_addr(1);
+      pfx[63] = 1'b0;
+      send_lookup(1, pfx, {48{1'b1}});
+      if (i < younger - 1) skip_slot();
+    end
+    drain();
+    behind_watch = 0;
+
+    flips[0][0][1] = '0;
+    ram_put(0, 0, 1, shadow[0][0][1]);
+    seed_row = saved;
+    for (int i = 0; i < 72; i++) csr_seed[i*87+:87] = seed_row[i];
+    $display(
+        "older lookup behind %0d younger: %0d grants, longest gap %0d cycles, %0d displaced",
+        younger, behind_grants, behind_gap, displaced);
+    if (behind_grants != 48) fail($sformatf("lookup %0d had %0d grants", behind_slot, behind_grants));
+    if (displaced == 0) fail("no request was displaced by the older lookup");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // phases
 
   bit traffic_on = 0;
@@ -1146,6 +1249,8 @@ module tb;
 
     // an empty table, so every probe misses
     crowd_phase();
+    behind_phase(6);
+    behind_phase(1);
 
     // table with corrupted entries
     build_table((DEPTH < 64) ? DEPTH * 2 : 128, (DEPTH < 64) ? DEPTH * 3 : 192, 16);
