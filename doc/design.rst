@@ -681,9 +681,10 @@ registers, the registered retry test and the head). The load of the
 request register, a displacement with its spare load, the return of the
 spare's lookup, the key register's move into the spare and the return of
 a key that gives way follow the grant of the same cycle, a few levels
-after it. The P2 give-way compares the pick's level-two winner with P2's
-slot, so it follows the level-two pick and ends in the pick and context
-registers, away from the grant.
+after it. The P2 give-way does not wait for the encoded winner of level
+two. It masks the live level-one winners with the slots older than P2's
+slot and reduces them beside level two, and it ends in the pick and
+context registers, away from the grant.
 
 Bank grant
 ~~~~~~~~~~

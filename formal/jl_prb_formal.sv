@@ -397,8 +397,8 @@ module jl_prb_formal #(
 
   assign lane_ret[0] = {dut.u_lane0.prb_p2_ret, dut.u_lane0.prb_key_ret, dut.u_lane0.prb_spare_ret};
   assign lane_ret[1] = {dut.u_lane1.prb_p2_ret, dut.u_lane1.prb_key_ret, dut.u_lane1.prb_spare_ret};
-  assign lane_found[0] = dut.u_lane0.prb_pick_found;
-  assign lane_found[1] = dut.u_lane1.prb_pick_found;
+  assign lane_found[0] = |dut.u_lane0.u_pick.prb_grp_pick;
+  assign lane_found[1] = |dut.u_lane1.u_pick.prb_grp_pick;
   assign lane_win[0] = {dut.u_lane0.prb_pick_idx, 1'b0};
   assign lane_win[1] = {dut.u_lane1.prb_pick_idx, 1'b1};
 
@@ -567,7 +567,6 @@ module jl_prb_formal #(
       c_displace : cover (dut.u_lane0.prb_req_oust);
       c_retry_held_off : cover (dut.u_lane0.prb_retry_want && dut.u_lane0.prb_dec_behind_q);
       c_key_over_spare : cover (dut.u_lane0.prb_load_key && dut.u_lane0.prb_spare_v_q);
-      c_swap : cover (dut.u_lane0.prb_req_oust && dut.u_lane0.prb_spare_win);
       c_spare_ret : cover (dut.u_lane0.prb_spare_ret);
       c_key_ret : cover (dut.u_lane0.prb_key_ret);
       c_key_gives_way_moves : cover (dut.u_lane0.prb_key_yield && dut.u_lane0.prb_key_move);

@@ -227,16 +227,15 @@ module jl_prb_lane #(
   wire prb_key_take = !prb_key_v_s3 || prb_key_yield || prb_key_sure;
   wire prb_pick_take = !prb_pick_v_s2 || prb_key_take;
   wire prb_pick_cand;
-  wire prb_pick_found;
+  wire prb_pick_older;
   wire prb_pick_fire;
   wire [IDX_W-1:0] prb_pick_idx;
   wire [LANE_SLOTS-1:0] prb_pick_onehot;
 
   // P2 gives way to an older level-two winner, whose fire then does not wait
-  // for the key register. The compare follows the level-two pick and stays
-  // off the grant.
-  wire prb_p2_yield = prb_pick_v_s2 && prb_pick_found &&
-      f_older({prb_pick_idx, LANE[0]}, prb_pick_slot_s2, head);
+  // for the key register. The test runs beside level two and stays off the
+  // grant.
+  wire prb_p2_yield = prb_pick_older;
   wire prb_pick_accept = prb_pick_take || prb_p2_yield;
   wire prb_p2_ret = prb_p2_yield && !prb_pick_take;
 
@@ -251,8 +250,10 @@ module jl_prb_lane #(
       .ready      (prb_ready),
       .head       (head),
       .accept     (prb_pick_accept),
+      .held_valid (prb_pick_v_s2),
+      .held_idx   (prb_pick_idx_s2),
       .cand       (prb_pick_cand),
-      .found      (prb_pick_found),
+      .older      (prb_pick_older),
       .fire       (prb_pick_fire),
       .fire_onehot(prb_pick_onehot),
       .fire_idx   (prb_pick_idx)
@@ -760,29 +761,34 @@ module jl_prb_lane #(
   wire [IDX_W-1:0] prb_key_idx = prb_key_slot_s3[JL_SLOT_W-1:1];
   integer slot_i;
 
+  // Arrivals take free slots, the pick fires ready ones and every clear
+  // names a slot in flight, so the three never meet on one slot. The fire,
+  // which comes last through the key register's take, enters at the final OR.
+  reg [LANE_SLOTS-1:0] prb_arrive;
+  reg [LANE_SLOTS-1:0] prb_clear;
+  reg [LANE_SLOTS-1:0] prb_end;
+
+  always @(*) begin
+    for (slot_i = 0; slot_i < LANE_SLOTS; slot_i = slot_i + 1) begin
+      prb_arrive[slot_i] = in_valid && (prb_in_idx == slot_i[IDX_W-1:0]);
+      prb_end[slot_i] = (prb_fast_end && (prb_dec_idx == slot_i[IDX_W-1:0])) ||
+          (prb_fb_v_q && (prb_fb_idx == slot_i[IDX_W-1:0]));
+      prb_clear[slot_i] = ((prb_fast_end || prb_fast_ret) && (prb_dec_idx == slot_i[IDX_W-1:0])) ||
+          ((prb_fb_v_q || prb_fb_ret_q) && (prb_fb_idx == slot_i[IDX_W-1:0])) ||
+          (prb_spare_ret && (prb_spare_idx == slot_i[IDX_W-1:0])) ||
+          (prb_key_ret && (prb_key_idx == slot_i[IDX_W-1:0])) ||
+          (prb_p2_ret && (prb_pick_idx_s2 == slot_i[IDX_W-1:0]));
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prb_active_q   <= {LANE_SLOTS{1'b0}};
       prb_inflight_q <= {LANE_SLOTS{1'b0}};
     end else begin
-      for (slot_i = 0; slot_i < LANE_SLOTS; slot_i = slot_i + 1) begin
-        if (in_valid && (prb_in_idx == slot_i[IDX_W-1:0])) begin
-          prb_active_q[slot_i]   <= 1'b1;
-          prb_inflight_q[slot_i] <= prb_bypass;
-        end else if (prb_pick_onehot[slot_i]) begin
-          prb_inflight_q[slot_i] <= 1'b1;
-        end else if ((prb_fast_end || prb_fast_ret) && (prb_dec_idx == slot_i[IDX_W-1:0])) begin
-          prb_inflight_q[slot_i] <= 1'b0;
-          if (prb_fast_end) prb_active_q[slot_i] <= 1'b0;
-        end else if ((prb_fb_v_q || prb_fb_ret_q) && (prb_fb_idx == slot_i[IDX_W-1:0])) begin
-          prb_inflight_q[slot_i] <= 1'b0;
-          if (prb_fb_v_q) prb_active_q[slot_i] <= 1'b0;
-        end else if ((prb_spare_ret && (prb_spare_idx == slot_i[IDX_W-1:0])) ||
-            (prb_key_ret && (prb_key_idx == slot_i[IDX_W-1:0])) ||
-            (prb_p2_ret && (prb_pick_idx_s2 == slot_i[IDX_W-1:0]))) begin
-          prb_inflight_q[slot_i] <= 1'b0;
-        end
-      end
+      prb_active_q <= prb_arrive | (prb_active_q & ~prb_end);
+      prb_inflight_q <= (prb_arrive & {LANE_SLOTS{prb_bypass}}) | prb_pick_onehot |
+          (prb_inflight_q & ~prb_clear & ~prb_arrive);
     end
   end
 

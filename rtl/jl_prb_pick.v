@@ -11,8 +11,10 @@ module jl_prb_pick #(
     input  wire [63:0] ready,
     input  wire [ 6:0] head,
     input  wire        accept,
+    input  wire        held_valid,
+    input  wire [ 5:0] held_idx,
     output wire        cand,
-    output wire        found,
+    output wire        older,
     output wire        fire,
     output wire [63:0] fire_onehot,
     output wire [ 5:0] fire_idx
@@ -52,12 +54,15 @@ module jl_prb_pick #(
 
   // slots at or above the head, from the registered head
   reg     [LANE_SLOTS-1:0] prb_upper_q;
+  reg     [ JL_SLOT_W-1:0] prb_head_q;
   integer                  slot_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prb_upper_q <= {LANE_SLOTS{1'b0}};
+      prb_head_q  <= {JL_SLOT_W{1'b0}};
     end else begin
+      prb_head_q <= head;
       for (slot_i = 0; slot_i < LANE_SLOTS; slot_i = slot_i + 1) begin
         prb_upper_q[slot_i] <= ({slot_i[JL_SLOT_W-2:0], LANE[0]} >= head);
       end
@@ -115,9 +120,27 @@ module jl_prb_pick #(
     end
   end
 
+  // Level two's winner is older than the slot held in P2 when any live
+  // winner of its half is, so the test masks the winners instead of waiting
+  // for the encoded pick. The held slot is placed against the head of the
+  // upper flags, because the two halves swap when the head wraps.
+  wire [JL_SLOT_W-1:0] prb_held_slot = {held_idx, LANE[0]};
+  wire prb_held_upper = (prb_held_slot >= prb_head_q);
+  reg [LANE_SLOTS-1:0] prb_over_held;
+  integer held_i;
+
+  always @(*) begin
+    for (held_i = 0; held_i < LANE_SLOTS; held_i = held_i + 1) begin
+      prb_over_held[held_i] = (prb_upper_q[held_i] == prb_held_upper) ?
+          (held_i[JL_SLOT_W-2:0] < held_idx) : prb_upper_q[held_i];
+    end
+  end
+
+  assign older = held_valid && (prb_any_hi ? |(prb_hi_live & prb_over_held) :
+      |(prb_lo_live & prb_over_held));
+
   assign cand        = prb_any_hi || (|prb_lo_s1);
-  assign found       = |prb_grp_pick;
-  assign fire        = found && accept;
+  assign fire        = (|prb_grp_pick) && accept;
   assign fire_onehot = prb_pick_onehot & {LANE_SLOTS{accept}};
   assign fire_idx    = {f_encode(prb_grp_pick), f_encode(prb_member)};
 

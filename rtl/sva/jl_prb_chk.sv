@@ -643,7 +643,7 @@ bind jl_prb_lane jl_prb_lane_chk u_lane_chk (
     .pick_v     (prb_pick_v_s2),
     .pick_take  (prb_pick_accept),
     .pick_slot  (prb_pick_slot_s2),
-    .pick_found (prb_pick_found),
+    .pick_found (|u_pick.prb_grp_pick),
     .pick_ret   (prb_p2_ret),
     .pick_win_slot({prb_pick_idx, LANE[0]}),
     .key_v      (prb_key_v_s3),
