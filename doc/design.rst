@@ -582,7 +582,10 @@ Neither give-way test waits for the grant:
   when that is empty and not being loaded otherwise. When P2 holds an older
   slot, the key register takes it and its own lookup returns to the ready
   set, unless that lookup moves on in the same cycle. The key register can
-  take a new key when it is empty, hands its key on or gives way.
+  take a new key when it is empty, gives way, or hands its key on whatever
+  the grant. A key that leaves only because of the grant (into a granted
+  register, or into the spare because a displacement did not happen) leaves
+  the key register empty for a cycle, which keeps the grant off the pick.
 - The spare goes only into the request register. It also takes the
   request register's lookup when that is displaced.
 
@@ -675,9 +678,13 @@ would often meet a busy register anyway, and in the cycles after an older
 lookup's fall-back returns it to the ready set. The age compares start from
 registers (the slots of the decision, spare, key, P2 and request
 registers, the registered retry test and the head). The load of the
-request register, a displacement with its spare load and ``inflight``
-clear, and the key register's move into the spare follow the grant of the
-same cycle, a few levels after it.
+request register, a displacement with its spare load, the return of the
+spare's lookup, the key register's move into the spare and the return of
+a key that gives way follow the grant of the same cycle, a few levels
+after it. The P2 give-way does not wait for the encoded winner of level
+two. It masks the live level-one winners with the slots older than P2's
+slot and reduces them beside level two, and it ends in the pick and
+context registers, away from the grant.
 
 Bank grant
 ~~~~~~~~~~
@@ -852,8 +859,10 @@ levels of simple gates plus register overhead fits. The longest stages:
   request mux (about 17 levels), which synthesis met with slack. The hash
   and the bank arbitration stay in different cycles, because together they
   would not fit.
-- Q is unchanged from the previous design apart from the retry source of
-  the age order, which adds two levels ahead of a register. The next-key
+- Q is unchanged from the previous design apart from the slot that the
+  age order at the banks takes from each lane. The lane picks it from the
+  candidates by six registered age compares, which adds about four levels
+  ahead of the register. The next-key
   logic (prefix OR, mask, about 9 levels) ends in registers and is off the
   RAM address path.
 - D is the RAM output (218 ps) plus 6 levels of select, then the longer of
@@ -865,8 +874,8 @@ levels of simple gates plus register overhead fits. The longest stages:
   ``jl_rob`` the head arrival, the take and the fan-out to the head pointer
   and slot flags add about 7. The next hop path is an 8-way AND-OR, the
   kind select and the merge, about 10 levels. The retry load waits for the
-  lane's grant (the request register must be free), about 13 levels to the
-  request mux. The fall-back decode (syndrome, flip, compare) is about 20
+  lane's grant (the request register must be free or hold a younger
+  request), about 13 levels to the request mux. The fall-back decode (syndrome, flip, compare) is about 20
   levels and ends in the fall-back register, which has the whole cycle.
 
 A full-size synthesis of ``jl_prb`` alone (see "Latency and timing as

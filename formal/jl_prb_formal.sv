@@ -150,6 +150,10 @@ module jl_prb_formal #(
       assume (!busy_q[lkp1_slot] && lkp1_slot[0] && lkp1_pos != '0);
       assume (lkp1_family || lkp1_pos[47:16] == '0);
     end
+    // The head stays or steps past one slot that holds no lookup, as release
+    // does. Age order among the slots in use then never changes.
+    assume (head == dut.prb_head_q || (head == dut.prb_head_q + 7'd1 && !busy_q[dut.prb_head_q] &&
+        !(lkp_valid && lkp_slot == dut.prb_head_q) && !(lkp1_valid && lkp1_slot == dut.prb_head_q)));
     if (eng_req_q) assume (eng_req && eng_fields == eng_fields_q);
     if (eng_init_q) assume (eng_init_req);
     assume (!(eng_req && eng_init_req));
@@ -284,9 +288,10 @@ module jl_prb_formal #(
 `define JL_LANE_FLOW(L, U) \
   assign lane_pick[L] = dut.U.prb_pick_onehot; \
   assign lane_bypass[L] = dut.U.prb_bypass; \
-  assign lane_stay[L] = {dut.U.prb_req_v_q && !dut.U.gnt, \
-      dut.U.prb_spare_v_q && !dut.U.prb_load_spare, dut.U.prb_key_v_s3 && !dut.U.prb_key_move, \
-      dut.U.prb_pick_v_s2 && !dut.U.prb_pick_take};
+  assign lane_stay[L] = {dut.U.prb_req_v_q && !dut.U.gnt && !dut.U.prb_req_load, \
+      dut.U.prb_spare_v_q && !dut.U.prb_load_spare && !dut.U.prb_req_oust, \
+      dut.U.prb_key_v_s3 && !dut.U.prb_key_move && !dut.U.prb_key_ret, \
+      dut.U.prb_pick_v_s2 && !dut.U.prb_pick_accept};
 
   `JL_LANE_FLOW(0, u_lane0)
   `JL_LANE_FLOW(1, u_lane1)
@@ -323,6 +328,185 @@ module jl_prb_formal #(
           // stage i of lane l kept its lookup (P2, K, spare, request)
           assert (!lane_stay_q[l][i] || (lane_v[l][i] && lane_slot[l][i] == lane_keep_q[l][i]));
         end
+      end
+    end
+  end
+
+  // Request order. The request register loads the oldest candidate, a retry
+  // only when no older slot of its lane was ready or in P2 a cycle before,
+  // a displaced request is in the spare in the next cycle, and a losing
+  // retry or a lookup that gives way is ready then.
+  function automatic bit older(logic [6:0] a, logic [6:0] b, logic [6:0] from);
+    return ((a >= from) == (b >= from)) ? (a < b) : (a >= from);
+  endfunction
+
+  function automatic bit elder_waiting(logic [63:0] waiting, logic [6:0] slot, logic [6:0] from);
+    bit found = 1'b0;
+    for (int i = 0; i < 64; i++) begin
+      if (waiting[i] && older({i[5:0], slot[0]}, slot, from)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  logic [63:0] lane_waiting    [2];
+  logic [63:0] lane_waiting_q  [2];
+  logic [ 6:0] head_q;
+  logic        lane_take       [2];
+  logic [ 6:0] lane_next       [2];
+  logic        lane_gnt        [2];
+  logic        lane_retry_want [2];
+  logic        lane_retry_load [2];
+  logic        lane_key_move   [2];
+  logic        lane_oust       [2];
+  logic        lane_retry_cand [2];
+  logic        lane_oust_q     [2];
+  logic [ 6:0] lane_oust_slot_q[2];
+  logic        lane_lost_q     [2];
+  logic [ 6:0] lane_lost_slot_q[2];
+  logic [ 2:0] lane_ret_q      [2];
+  logic [ 6:0] lane_ret_slot_q [2] [3];
+  logic        lane_key_gw_q   [2];
+  logic        lane_p2_gw_q    [2];
+  logic [ 6:0] lane_win_q      [2];
+
+`define JL_LANE_ORDER(L, U) \
+  assign lane_waiting[L] = (lane_act[L] & ~lane_infl[L]) | \
+      (dut.U.prb_pick_v_s2 ? 64'(1) << dut.U.prb_pick_idx_s2 : 64'(0)); \
+  assign lane_take[L] = dut.U.prb_req_load; \
+  assign lane_next[L] = dut.U.next_slot; \
+  assign lane_gnt[L] = dut.U.gnt; \
+  assign lane_retry_want[L] = dut.U.prb_retry_want; \
+  assign lane_retry_load[L] = dut.U.prb_retry_load; \
+  assign lane_key_move[L] = dut.U.prb_key_move; \
+  assign lane_oust[L] = dut.U.prb_req_oust;
+
+  `JL_LANE_ORDER(0, u_lane0)
+  `JL_LANE_ORDER(1, u_lane1)
+
+  always @(*) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_retry_cand[l] = lane_retry_want[l] &&
+          !elder_waiting(lane_waiting_q[l], lane_slot[l][5], head_q);
+    end
+  end
+
+  // lookups sent back by the spare, the key register and P2
+  logic [2:0] lane_ret[2];
+  logic       lane_found[2];
+  logic [6:0] lane_win[2];
+
+  assign lane_ret[0] = {dut.u_lane0.prb_p2_ret, dut.u_lane0.prb_key_ret, dut.u_lane0.prb_spare_ret};
+  assign lane_ret[1] = {dut.u_lane1.prb_p2_ret, dut.u_lane1.prb_key_ret, dut.u_lane1.prb_spare_ret};
+  assign lane_found[0] = |dut.u_lane0.u_pick.prb_grp_pick;
+  assign lane_found[1] = |dut.u_lane1.u_pick.prb_grp_pick;
+  assign lane_win[0] = {dut.u_lane0.prb_pick_idx, 1'b0};
+  assign lane_win[1] = {dut.u_lane1.prb_pick_idx, 1'b1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      for (int l = 0; l < 2; l++) begin
+        lane_waiting_q[l] <= '0;
+        lane_oust_q[l] <= 1'b0;
+        lane_lost_q[l] <= 1'b0;
+        lane_ret_q[l] <= '0;
+        lane_key_gw_q[l] <= 1'b0;
+        lane_p2_gw_q[l] <= 1'b0;
+      end
+    end else begin
+      head_q <= dut.prb_head_q;
+      for (int l = 0; l < 2; l++) begin
+        lane_waiting_q[l] <= lane_waiting[l];
+        lane_oust_q[l] <= lane_v[l][3] && !lane_gnt[l] && lane_take[l];
+        lane_lost_q[l] <= lane_retry_want[l] && !lane_retry_load[l];
+        lane_ret_q[l] <= lane_ret[l];
+        lane_key_gw_q[l] <= lane_v[l][1] && lane_v[l][0] &&
+            older(lane_slot[l][0], lane_slot[l][1], dut.prb_head_q);
+        lane_p2_gw_q[l] <= lane_v[l][0] && lane_found[l] &&
+            older(lane_win[l], lane_slot[l][0], dut.prb_head_q);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_ret_slot_q[l][0] <= lane_slot[l][2];
+      lane_ret_slot_q[l][1] <= lane_slot[l][1];
+      lane_ret_slot_q[l][2] <= lane_slot[l][0];
+      lane_win_q[l] <= lane_win[l];
+    end
+  end
+
+  // slots of a lane in a stage up to the fall-back register, one-hot
+  function automatic logic [63:0] lane_places(logic [STAGES-1:0] v, logic [6:0] slot[STAGES]);
+    logic [63:0] places = '0;
+    for (int i = 0; i < STAGES - 1; i++) begin
+      if (v[i]) places[slot[i][6:1]] = 1'b1;
+    end
+    return places;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_oust_slot_q[l] <= lane_slot[l][3];
+      lane_lost_slot_q[l] <= lane_slot[l][5];
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started_q) begin
+      for (int l = 0; l < 2; l++) begin
+        // the oldest candidate goes first
+        assert (!lane_retry_load[l] ||
+            (lane_retry_cand[l] && lane_next[l] == lane_slot[l][5]));
+        assert (!(lane_take[l] && lane_v[l][2]) ||
+            lane_next[l] == lane_slot[l][2] || older(lane_next[l], lane_slot[l][2], dut.prb_head_q));
+        assert (!(lane_take[l] && lane_v[l][1]) ||
+            lane_next[l] == lane_slot[l][1] || older(lane_next[l], lane_slot[l][1], dut.prb_head_q));
+        assert (!(lane_take[l] && lane_retry_cand[l]) ||
+            lane_next[l] == lane_slot[l][5] || older(lane_next[l], lane_slot[l][5], dut.prb_head_q));
+        assert (!((!lane_v[l][3] || lane_gnt[l]) &&
+            (lane_retry_cand[l] || lane_v[l][2] || lane_v[l][1])) || lane_take[l]);
+        assert (!lane_take[l] ||
+            lane_retry_cand[l] || lane_v[l][2] || lane_v[l][1]);
+
+        // an ungranted request gives way only to an older candidate
+        assert (!(lane_v[l][3] && !lane_gnt[l] && lane_take[l]) ||
+            older(lane_next[l], lane_slot[l][3], dut.prb_head_q));
+        assert (!(lane_v[l][3] && !lane_gnt[l] && (
+            (lane_retry_cand[l] && older(lane_slot[l][5], lane_slot[l][3], dut.prb_head_q)) ||
+            (lane_v[l][2] && older(lane_slot[l][2], lane_slot[l][3], dut.prb_head_q)) ||
+            (lane_v[l][1] && older(lane_slot[l][1], lane_slot[l][3], dut.prb_head_q)))) ||
+            lane_take[l]);
+
+        // a displaced request waits in the spare, a losing retry is ready
+        assert (!lane_oust_q[l] ||
+            (lane_v[l][2] && lane_slot[l][2] == lane_oust_slot_q[l]));
+        assert (!lane_lost_q[l] ||
+            (lane_act[l][lane_lost_slot_q[l][6:1]] && !lane_infl[l][lane_lost_slot_q[l][6:1]]));
+
+        // the spare is never older than the request it waits behind
+        assert (!lane_v[l][2] ||
+            (lane_v[l][3] && older(lane_slot[l][3], lane_slot[l][2], dut.prb_head_q)));
+
+        // the key register moves on when the spare is empty and not taking a
+        // displaced request, or when it wins
+        assert (!(lane_v[l][1] && ((!lane_v[l][2] && !lane_oust[l]) ||
+            (lane_take[l] && lane_next[l] == lane_slot[l][1]))) || lane_key_move[l]);
+
+        // P2 and the key register give way to an older lookup behind them
+        assert (!lane_key_gw_q[l] ||
+            !(lane_v[l][1] && lane_slot[l][1] == lane_ret_slot_q[l][1]));
+        assert (!lane_p2_gw_q[l] ||
+            (lane_v[l][0] && lane_slot[l][0] == lane_win_q[l]));
+        for (int r = 0; r < 3; r++) begin
+          assert (!lane_ret_q[l][r] ||
+              (lane_act[l][lane_ret_slot_q[l][r][6:1]] && !lane_infl[l][lane_ret_slot_q[l][r][6:1]]));
+        end
+
+        // every active slot is ready or in exactly one stage
+        assert ((lane_places(lane_v[l], lane_slot[l]) |
+            (lane_act[l] & ~lane_infl[l])) == lane_act[l]);
       end
     end
   end
@@ -366,6 +550,8 @@ module jl_prb_formal #(
           && (bank_l1 & bank_eng) == '0);
       a_init_alone : assert (!init_busy || (!issue0 && !issue1 && !dut.prb_eng_gnt));
       a_done_req : assert (!eng_done || eng_req);
+      a_arb_order : assert (!(dut.prb_l0_req && dut.prb_l1_req) ||
+          dut.u_arb.prb_l0_older_q == older(dut.prb_l0_slot, dut.prb_l1_slot, dut.prb_head_q));
     end
   end
 
@@ -382,6 +568,13 @@ module jl_prb_formal #(
       c_fallback : cover (dut.u_lane1.prb_fb_v_q);
       c_hold : cover (dut.u_lane0.prb_hold_v_q);
       c_spare_full : cover (dut.u_lane0.prb_spare_v_q && dut.u_lane0.prb_key_v_s3);
+      c_displace : cover (dut.u_lane0.prb_req_oust);
+      c_retry_held_off : cover (dut.u_lane0.prb_retry_want && dut.u_lane0.prb_dec_behind_q);
+      c_key_over_spare : cover (dut.u_lane0.prb_load_key && dut.u_lane0.prb_spare_v_q);
+      c_spare_ret : cover (dut.u_lane0.prb_spare_ret);
+      c_key_ret : cover (dut.u_lane0.prb_key_ret);
+      c_key_gives_way_moves : cover (dut.u_lane0.prb_key_yield && dut.u_lane0.prb_key_move);
+      c_p2_ret : cover (dut.u_lane1.prb_p2_ret);
     end
   end
 
