@@ -1121,12 +1121,19 @@ tree, against the clock at a register of the unit.
      - ``req_rob_*``, ``req_idx_*``, ``req_bf_*``, ``idx_bf_*``,
        ``idx_req_*``, ``bf_prb0_*``, ``bf_prb1_*``, ``bf_rob0_*``, ``bf_rob1_*``, ``bf_req_*``,
        ``prb_req_*``, ``rob_prb_*``, ``rob_req_*``, ``prb_upd_*``,
-       ``rob_upd_*``, ``*_err_*``, ``*_stat_*``
+       ``rob_upd_*``, ``*_err_*``
      - 1,417
      - 400
      - 250 / 1,267
      - registered at the sender (``idx_req_hold_req`` is an OR of the lane
        flags)
+   * - ``statistics``
+     - ``*_stat_*``
+     - 1,317
+     - 500
+     - 350 / 1,167
+     - registered at the sender, which can sit far from its port in a large
+       unit; ``jl_csr`` only adds a few bits ahead of a register
    * - ``prb_rob``
      - ``prb_rob0_*``, ``prb_rob1_*``
      - 1,067

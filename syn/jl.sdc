@@ -94,7 +94,9 @@ port_pair upd_csr {upd_csr_*} 1267 550
 # The configuration outputs are registers behind a clamp.
 port_pair csr {csr_*} 1317 500
 port_pair errors {*_err_*} 1417 400
-port_pair statistics {*_stat_*} 1417 400
+# Statistics events feed a short add ahead of a register in jl_csr, so the
+# sender gets 100 ps more for a register that can sit far from its port.
+port_pair statistics {*_stat_*} 1317 500
 
 # The synchronized reset comes from the flop of jl_rst_sync and the reset
 # tree of the whole block, which get 450 ps.
