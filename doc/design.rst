@@ -1296,22 +1296,25 @@ buffer tree behind it take 366 ps, and the port meets its budget by 24 ps.
 In ``jl_prb`` the port ends at the request copies, after the check-bit
 encode, and the RAM pins are driven from the copies, which have the whole
 cycle (see "jl_upd to jl_prb"). No engine path is among the worst of its
-layout, which meets the clock by 52 ps on ``prb_upd_rdata``, a register
-next to the port. The layouts of ``jl_rob``,
+layout, which meets the clock by 27 ps on registered outputs
+(``prb_err_rec`` and ``prb_upd_rdata``). The layouts of ``jl_rob``,
 ``jl_csr``, ``jl_idx``, ``jl_prb`` and ``jl_upd`` with these budgets are in
 the README.
 
 The full-size synthesis (``make synth``) sees the joined paths whole, on
 ideal clocks without wires or buffering, and ``between.rpt`` gives the worst
 path from each unit into each other one. A joined path needs 150 ps of slack
-there to leave room for the wire and skew allowances. The pairs with logic
-on both sides have +214 ps (``jl_prb`` to ``jl_rob``), +198 ps (``jl_upd``
-to ``jl_prb``), +189 ps (``jl_bf`` to ``jl_upd``), +167 ps (``jl_idx`` to
-``jl_upd``) and +140 ps (``jl_upd`` to ``jl_idx``, the op length register
-into the row write enables of an index RAM). Three are negative, all into
-``jl_bf``: -241 ps from ``jl_upd`` (the write data to the pins of every bank
-RAM, unbuffered), -211 ps from ``jl_req`` and -123 ps from ``jl_idx`` (the
-pack and reassembly paths above).
+there to leave room for the wire and skew allowances. On revision 18b61ac
+the pairs with logic on both sides have +476 ps (``jl_bf`` to ``jl_upd``),
++219 ps (``jl_idx`` to ``jl_upd``), +178 ps (``jl_upd`` to the request
+copies of ``jl_prb``), +151 ps (``jl_upd`` to ``jl_idx``, the op length
+register into the row write enables of an index RAM) and -29 ps
+(``jl_prb`` to ``jl_rob``, from a lane's fall-back valid to the head
+register). Into ``jl_bf`` they have +270 ps from ``jl_upd`` (the write
+copies), +18 ps from ``jl_req`` and -117 ps from ``jl_idx`` (the pack
+logic above). Because the reassembly path of ``jl_bf`` misses by 593 ps,
+synthesis aims at what is in reach for the whole clock, and the other
+paths of that run can come out weaker than they would alone.
 
 Filter stage
 ------------
@@ -2222,8 +2225,8 @@ tree (stage 380,629). In both, the records, the positive bits and the entry
 counts take about 36,000 cells in flip-flops, their output inverters and
 their load multiplexers, 2.9 cells a stored bit. The first-and-last ports
 now in the RTL have not been synthesized with the parts kept as units. The
-full-size synthesis of the block (``make synth``, revision ce4f8bc) puts the
-whole stage at 383,404 cells, over the cap. The table's rows for pack,
+full-size synthesis of the block (``make synth``, revision 18b61ac) puts the
+whole stage at 382,845 cells, over the cap. The table's rows for pack,
 lanes and issue are from the stage alone with the previous reassembly, and
 its reassembly row from the previous design, so its total is not the
 stage of this revision.
