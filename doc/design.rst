@@ -2649,12 +2649,16 @@ paths, and the lane's word register meets the clock by 125 ps. Its worst
 path (-184 ps) runs from a lane's op code register into the row write
 enable and address registers of the IPv6 RAM.
 
-The full-size synthesis (``make synth``) of the whole block with the port
-budgets gives 501,076 cells (92,486 registers) and an area of 3.61 mm2 with
-the RAM macros. The synthesis tool's estimate of the layout (wires, clock
-tree and buffers) meets the 1,667 ps clock with 43 ps to spare. Its strict
-report, on ideal clocks with wires by fanout and no buffering, gives these
-worst slacks per unit at the slow corner.
+The full-size synthesis (``make synth``, revision 18b61ac) of the whole
+block with the port budgets gives 698,500 cells (132,551 registers), the
+RAM macros included. The synthesis tool's estimate of the layout (wires,
+clock tree and buffers) misses the 1,667 ps clock by 283 ps, on the
+reassembly path of ``jl_bf``. Its strict report, on ideal clocks with
+wires by fanout and no buffering, gives these worst slacks per unit at the
+slow corner. Because the reassembly path is out of reach, synthesis aims
+at what is in reach for the whole clock, so the other units' figures are
+weaker than they would be alone. Each unit's layout is the sign-off of its
+own paths (see the README).
 
 .. list-table::
    :header-rows: 1
@@ -2664,41 +2668,39 @@ worst slacks per unit at the slow corner.
      - worst slack (ps)
      - path
    * - ``jl_req``
-     - 22,551
-     - +221
+     - 22,622
+     - +102
      -
    * - ``jl_idx``
-     - 14,055
-     - +190
-     -
+     - 13,583
+     - -7
+     - the initialisation flag to the write data of an index RAM
    * - ``jl_bf``
-     - 417,601
-     - -360
-     - the lane state (``ln_empty_q``) through the heads' order and the
-       issue decision to the bank room counts of the issue stage
+     - 382,845
+     - -593
+     - the reassembly's turn register (``ra_turn_q``) to the head pointer
+       (``ra_head_oh_q``)
    * - ``jl_prb``
-     - 149,379
-     - +84
-     -
+     - 154,914
+     - -222
+     - the head register through the give-way compares of a lane to its
+       ``inflight`` flags
    * - ``jl_rob``
-     - 27,960
-     - +222
-     -
+     - 27,708
+     - -29
+     - a lane's fall-back valid in ``jl_prb`` to the head register
    * - ``jl_upd``
-     - 60,947
-     - +38
+     - 61,090
+     - +18
      -
    * - ``jl_csr``
-     - 35,106
-     - +67
-     -
+     - 35,733
+     - -30
+     - the error log's free count to its overflow count
 
-This is the full-size ``make synth`` of the reworked filter stage: 727,604
-cells (132,491 registers), and the estimate with wires, clock tree and
-buffers meets the clock by 76 ps. The cell counts include the RAM macros of
-the unit. ``jl_bf`` is over its cap of 350,000 cells. Its pack path, which
-missed in the previous design's layout, ends at the pack register now. The
-strict miss of the issue stage's room counts has not been laid out.
+``jl_bf`` is over its cap of 350,000 cells. The layout of ``jl_prb`` at the
+reduced table size meets the clock on every path, the one into the
+``inflight`` flags included (worst slack +27 ps at WC).
 
 Synthesis of ``jl_bf`` alone at full size with the port budgets of
 ``syn/jl.sdc`` (the synthesis script ``tools/synth.tcl`` with the settings
