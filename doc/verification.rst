@@ -226,7 +226,14 @@ lists is an error and fails the run.
        (LKP_LIMIT 128), within 1,024 cycles. With ``+STREAM=n`` one IPv6
        address positive at all 48 lengths is looked up every cycle n times,
        so that every lookup after the first follows the one before it, and
-       each lookup is checked against the bound by tag
+       each lookup is checked against the bound by tag. With
+       ``+SEEDS=bankpair`` all 72 seed rows are written through the seed
+       window so that every key has hash-table banks 0 and 1 and the filter
+       word depends only on family, length and the top 21 bits, the
+       routes /17 to /64 of one address are inserted by commands, and
+       rounds of 256 distinct addresses of its /21 (about 43 probes each)
+       and a stream of one address run at LKP_LIMIT 128. A watcher fails
+       the test as soon as the oldest lookup in flight is 1,024 cycles old
    * - t_same_route
      - short sequences of inserts, deletes and modifies of one route with no
        gap between them (insert then delete, delete then insert, a second
@@ -324,7 +331,10 @@ lists is an error and fails the run.
        open. With ``+IN_FLIGHT`` the pool is written up and down 22 times
        while IPv6 lookups positive at every length or at a few lengths are
        in flight: every answer is checked, and afterwards an IPv6 stream at
-       a pool of 48 must still flow
+       a pool of 48 must still flow. With ``+AFTER_RESET`` a request is
+       held from the first cycle after a reset, alone and after a reset in
+       mid-traffic, with the table not initialised: nothing is accepted,
+       and 0x100 and 0x128 to 0x134 read 0
    * - t_bound_mix
      - the 1,024-cycle bound under a seed matrix, PROBE_POOL (48 to 512) and
        LKP_LIMIT (8 to 128) drawn per seed and written before any lookup.

@@ -55,6 +55,8 @@ two-choice cuckoo hash table.
 - Cuckoo hash table of 8 banks x 16,384 buckets x 4 ways with SECDED. Both
   buckets of a key are read in the same cycle by one of two probe lanes,
   longest length first, and a miss goes straight on to the next length.
+  Each lane gives its bank request to the oldest of its lookups with a
+  probe ready, and a younger lookup ahead of an older one gives way.
 - Hitless insert, delete and modify. The update engine fences between
   commands, writes in an order that never exposes a third answer,
   relocates entries copy-before-clear after a breadth-first search of up
@@ -139,68 +141,68 @@ figure is given for it.
 ## Measured results
 
 Figures at full size come from `make perf` (the list
-`dv/tests/testlist_perf_full.txt`). The lookup-path lines were run on RTL
-revision ce4f8bc, which differs from the latest RTL revision ab1bc82 only
-in the repair report register of the filter stage's parity part. The /0 walk, insert-rate and
-first-failed-insert lines were not run again; they are from revisions
-c76ceb2 and earlier with the same update engine and hash table. The load
+`dv/tests/testlist_perf_full.txt`), run on RTL revision 18b61ac, which is
+the RTL of this tree. The first-failed-insert line was not run again; it is
+from an earlier revision with the same hash table and placement. The load
 is 98.2% (about 515,000 of 524,288 generated routes placed). Two route
 tables are measured: the first with the length histogram of
 `dv/tests/cases/route_lengths.txt`, the second shaped like a public table
 (`dv/tests/cases/route_lengths_public.txt`, routes spread over ranked /16s,
-18.1 queried lengths per lookup on average at full size). Lookups are
+18.0 queried lengths per lookup on average at full size). Lookups are
 offered every cycle and the response channel is always ready; LKP_LIMIT is
 at its default of 24.
 
 | figure | target | first table | public-shaped table | make target (test) |
 |---|---|---|---|---|
-| lookups per cycle, no updates | 0.99 or more | 0.9995 | 0.9111 (missed) | perf (t_perf_lookup) |
-| lookups per cycle, command queue never empty | 0.93 or more | 0.9998 | 0.9532 | perf (t_perf_update) |
-| hash probes per matching lookup | 1.02 or less | 0.9269 | 0.9499 | perf (t_perf_lookup) |
-| equations (3) and (6) over the same lookups, f of equation (6) / measured f | | 0.9219 / 0.9265 | 0.9238 / 0.9469 | perf (t_perf_lookup) |
-| probes per lookup matched above /16, IPv4 / IPv6 (predicted with the measured f) | | 1.0023 / 1.0082 (1.0023 / 1.0070) | 1.0077 / 1.0553 (1.0077 / 1.0489) | perf (t_perf_lookup) |
+| lookups per cycle, no updates | 0.99 or more | 0.9999 | 0.9152 (missed) | perf (t_perf_lookup) |
+| lookups per cycle, command queue never empty | 0.93 or more | 1.0000 | 0.9301 | perf (t_perf_update) |
+| hash probes per matching lookup | 1.02 or less | 0.9287 | 0.9470 | perf (t_perf_lookup) |
+| equations (3) and (6) over the same lookups, f of equation (6) / measured f | | 0.9239 / 0.9290 | 0.9236 / 0.9454 | perf (t_perf_lookup) |
+| probes per lookup matched above /16, IPv4 / IPv6 (predicted with the measured f) | | 1.0022 / 1.0080 (1.0024 / 1.0083) | 1.0081 / 1.0491 (1.0072 / 1.0467) | perf (t_perf_lookup) |
 | median latency | 24 cycles or less | 23 | 24 | perf (t_perf_lookup) |
-| 99.9th percentile latency | 64 cycles or less | 26 | 40 | perf (t_perf_lookup) |
-| lookups per cycle while a /0 walk runs, all lookups on one index RAM | 0.93 or more | 0.9474 (c76ceb2) | | perf (t_walk_rate) |
-| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 669 (IPv6), 501 (IPv4) | | perf (t_eq4_bound) |
-| cycles per insert without relocation, 100-cycle memory | 400 or less | 260.6 (c76ceb2) | | perf (t_insert_rate) |
+| 99.9th percentile latency | 64 cycles or less | 24 | 40 | perf (t_perf_lookup) |
+| lookups per cycle while a /0 walk runs, all lookups on one index RAM | 0.93 or more | 0.9474 | | perf (t_walk_rate) |
+| worst lookup positive at every length, 128 at once | 1,024 cycles or less | 449 (IPv6), 364 (IPv4) | | perf (t_eq4_bound 205) |
+| the same with every key on one hash-table bank pair, 256 lookups of one /21 at 43 probes each, distinct addresses / one address | 1,024 cycles or less | 573 / 546 | | perf (t_eq4_bound 209) |
+| cycles per insert without relocation, 100-cycle memory | 400 or less | 261.6 | | perf (t_insert_rate) |
 | load at the first failed insert | 90% or more | 94.52% of 524,288 entries (earlier revision) | | perf (t_insert_fail) |
 | unloaded latency | 15 cycles for one probe (design) | 15, 18 and 21 for one to three probes; 10 with queried lengths and no probe, 7 without | | test (t_latency) |
 | filter stage alone at the full word count: public-shaped stream, 32-length run, 48-length run | 0.99, 0.5, 0.33 | 0.9937, 0.6824, 0.4572 (random banks) | | test (unit/bf) |
 
-On the public-shaped table the probe-work credits no longer refuse intake
-(452 cycles of 219,525), but intake waited at LKP_LIMIT in 19,021 cycles.
-At full size a lookup on that table gets 3.3 positive filter answers on
-average, because every covering route of a nested table tests positive,
-and reassembly writes positive answers through four ports, so long
-lookups leave the filter stage late (see Known issues). With the bank bits
-of prefix bits 16 to 20 fixed as well (a variant that was measured and not
-kept) the same line gave 0.9188. At reduced sizes in `make test` the
-public-shaped table gives 0.9963 lookups per cycle with a median of 23
-(`t_perf_lookup 111`), where a lookup gets 2.1 positive answers.
+On the public-shaped table intake was refused for probe-work credits in
+462 cycles of 218,523 and waited at LKP_LIMIT in 17,990. At full size a
+lookup on that table gets 3.3 positive filter answers on average, because
+every covering route of a nested table tests positive, and reassembly
+writes positive answers through four ports, so long lookups leave the
+filter stage late (see Known issues). With the bank bits of prefix bits 16
+to 20 fixed as well (a variant that was measured on an earlier revision
+and not kept) the same line gave 0.9188. The rate with a busy engine on
+that table depends on the draw of the commands and lookups: the same line
+(`t_perf_update 208`) gave 0.9532 on the previous RTL with the previous
+testbench, and 0.9260 on the previous RTL with this testbench, whose random
+draws changed when tests were added. At reduced sizes in `make test` the
+public-shaped table gives 0.9982 lookups per cycle with a median of 23
+(`t_perf_lookup 111`).
 
 Synthesis (`make synth`, full size, ASAP7 slow corner, 1,667 ps) on RTL
-revision ce4f8bc, which differs from the latest revision ab1bc82 only in
-the report register of the filter stage's parity part
-(`rtl/jl_bf_perr.v`), so it has not been run on ab1bc82: 694,027 cells (131,691 registers), of which the filter
-stage `jl_bf` is 383,404 (cap 350,000, missed). The synthesis tool's
-estimate with wires, clock tree and buffers misses the clock by 275 ps, on
+revision 18b61ac: 698,500 cells (132,551 registers), of which the filter
+stage `jl_bf` is 382,845 (cap 350,000, missed). The synthesis tool's
+estimate with wires, clock tree and buffers misses the clock by 283 ps, on
 the path from a bank's answer register to the head select of the
 reassembly (`ra_head_oh_q`). The strict report on ideal clocks without
-buffering misses in `jl_bf` by 707 ps, from the reassembly's turn register
-(`ra_turn_q`) through some 55 cells to `ra_head_oh_q`. Because that path is
-out of reach, synthesis relaxes the whole clock, so the strict figures of
-the other units are weaker than on the previous revision, where all of
-them met it: `jl_upd` -226 ps (`upd_state_q` to `upd_faddr_q`), `jl_csr`
--43 ps (the error log's overflow count), `jl_idx` +14 ps and `jl_req`
-+94 ps. On the paths between units (`build/synth/between.rpt`) the strict
-report misses by 226 ps from the index answer of `jl_idx` through the pack
-logic to the pack register of `jl_bf`, by 71 ps from `jl_req` into the same
-register, by 55 ps from the engine's state to the write data of the
-hash-table RAMs in `jl_prb` and by 30 ps from the probe lanes into the
-output buffer of `jl_rob`. The engine's write data to the filter RAMs,
-which missed by 154 ps before, now has 300 ps to spare. The run took 21
-minutes on a loaded 8-core machine (515 s of CPU, 4.2 GB).
+buffering misses in `jl_bf` by 593 ps, from the reassembly's turn register
+(`ra_turn_q`) to `ra_head_oh_q`. Because that path is out of reach,
+synthesis relaxes the whole clock, so the strict figures of the other
+units are weaker than they would be alone: `jl_prb` -222 ps (the head
+register through a lane's give-way compares to its `inflight` flags),
+`jl_csr` -30 ps (the error log's overflow count), `jl_rob` -29 ps (from a
+lane's fall-back valid in `jl_prb` to the head register), `jl_idx` -7 ps,
+`jl_upd` +18 ps and `jl_req` +102 ps. On the paths between units
+(`build/synth/between.rpt`) the strict report misses by 117 ps from the
+index answer of `jl_idx` through the pack logic to the pack register of
+`jl_bf` and by 29 ps on the `jl_prb` to `jl_rob` path above. The unit
+layouts below meet the clock on their own paths. The run took 4 minutes
+beside two layouts on an 8-core machine (301 s of CPU, 4.8 GB).
 
 Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 `make pnr-report`): each unit on its own at reduced table sizes
@@ -208,28 +210,31 @@ Layout (`make pnr`, or `make pnr-unit UNIT=...` for one unit, then
 fakeram macros), both corners at 1,667 ps on extracted wires, every port
 at the budget of its group (doc/design.rst, "Port budgets") timed against
 the clock at one of the unit's registers, the routed netlist proved equal
-to the RTL. `jl_req` and `jl_csr` were laid out on ce4f8bc, whose files
-for them are those of ab1bc82, and `jl_bf` was run on ce4f8bc. `jl_upd`
-and `jl_prb` were laid out on 130b93a, `jl_rob` on b9be160 and `jl_idx` on
-75ff4ec. Their own files and the shared modules have not changed since,
-and `rtl/include/jl_defs.vh` has only gained constants that they do not
-use.
+to the RTL. `jl_prb` and `jl_csr` were laid out on 18b61ac with the
+constraints of this tree. `jl_req` was laid out on 4a1a620, whose
+`jl_req` files are those of 18b61ac. `jl_upd` was laid out on 130b93a,
+`jl_rob` on b9be160 and `jl_idx` on 75ff4ec, and their own files and the
+shared modules have not changed since. `jl_req`, `jl_upd`, `jl_rob` and
+`jl_idx` were laid out with the statistics ports at the earlier budget,
+which left their senders 100 ps less.
 
 | unit | cells | RAM macros | area (um2) | util | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | unrouted | equivalence | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| jl_req | 32,613 | 0 | 4,270 | 48% | 79.0 | 32.1 | 167.9 | 1.7 | 0 | 0 | equivalent | pass |
+| jl_req | 31,821 | 0 | 4,221 | 47% | 83.8 | 37.1 | 173.4 | 3.7 | 0 | 0 | equivalent | pass |
 | jl_idx | 12,956 | 20 | 8,513 | 41% | 76.3 | 50.7 | 167.9 | 9.2 | 0 | 0 | equivalent | pass |
 | jl_bf | 361,468 (synthesis) | 96 | | | | | | | | | | failed (not finished) |
-| jl_prb | 156,413 | 96 | 53,800 | 42% | 19.7 | 48.9 | 123.9 | 6.1 | 0 | 0 | equivalent | pass |
+| jl_prb | 162,401 | 96 | 54,305 | 42% | 27.4 | 35.6 | 148.4 | 11.7 | 0 | 0 | equivalent | pass |
 | jl_rob | 31,423 | 0 | 4,286 | 43% | 73.4 | 70.1 | 167.7 | 20.3 | 0 | 0 | equivalent | pass |
 | jl_upd | 63,822 | 0 | 8,061 | 46% | 23.8 | 35.1 | 174.4 | 2.4 | 0 | 0 | equivalent | pass |
-| jl_csr | 48,946 | 0 | 6,829 | 46% | 16.3 | 51.5 | 107.3 | 6.5 | 0 | 0 | equivalent | pass |
+| jl_csr | 48,429 | 0 | 6,812 | 46% | 12.8 | 41.5 | 106.6 | 7.7 | 0 | 0 | equivalent | pass |
 
 With the budgets the worst setup paths of these layouts are at the ports
 (doc/design.rst, "Port budgets", gives each one).
 
 The layout of `jl_bf` on ce4f8bc did not finish: it was stopped in global
-routing after 63 minutes, so it has no sign-off figures. Its synthesis at
+routing after 63 minutes, so it has no sign-off figures. The `jl_bf` files
+of ce4f8bc differ from those of this tree (which are those of ab1bc82) in
+the repair report register of the parity part only. Its synthesis at
 the layout sizes gives 361,468 cells and misses the clock by 644 ps in the
 strict report, on the same reassembly path (`ra_turn_q` to `ra_head_oh_q`,
 2,296 ps of logic), and by 278 ps in its estimate with wires and buffers.
@@ -262,40 +267,45 @@ layout's filter and hash-table sizes, with the index at full size.
 ## Known issues
 
 - This is not release 1.0. The filter stage misses its cell cap and its
-  clock, and its layout on the final RTL did not finish (see the synthesis
-  and layout paragraphs above). Its reassembly was reworked to cut cells
-  (completion counted per entry, positive answers through four ports,
-  records in two stores), which took `jl_bf` from 417,601 to 383,404 cells
-  in the full-size synthesis, still over the cap of 350,000. The lanes stay
-  at sixteen rows (131,262 cells alone against a share of 105,000), because
+  clock, and its layout did not finish (see the synthesis and layout
+  paragraphs above). Its reassembly was reworked to cut cells (completion
+  counted per entry, positive answers through four ports, records in two
+  stores), which took `jl_bf` from 417,601 to 382,845 cells in the
+  full-size synthesis, still over the cap of 350,000. The lanes stay at
+  sixteen rows (131,262 cells alone against a share of 105,000), because
   fourteen rows lost the filter unit's public-shaped rate (0.9861 against
-  0.99). The strict report misses by 707 ps and the estimate by 275 ps on
+  0.99). The strict report misses by 593 ps and the estimate by 283 ps on
   the reassembly path from the turning start bank of the positive ports
-  through the entry counts to the head pointer, and by 226 ps from the
+  through the entry counts to the head pointer, and by 117 ps from the
   index answer through the pack logic. These are the second attempts at
-  the stage's size, clock and layout. The full-size synthesis, the
-  layouts and the gate-level checks ran on ce4f8bc, which differs from the
-  latest RTL (ab1bc82) in the repair report register of `jl_bf_perr`
-  only.
+  the stage's size, clock and layout.
 - On the public-shaped route table at full size the lookup rate misses its
-  target: 0.9111 lookups per cycle (target 0.99), `make perf` line 207,
-  listed in `dv/tests/known_issues.txt`. The probe-work credits no longer
-  hold intake (452 cycles), but intake waited at LKP_LIMIT in 19,021 of
-  219,525 cycles. In a nested table every covering route tests positive,
-  3.3 positive answers a lookup at full size (2.1 at the reduced size,
-  where the line passes), and the four positive ports of reassembly make
-  long lookups leave the filter stage late. More positive ports, or the
-  full answer decode of the previous reassembly (120,347 cells), would
-  remove that wait. The cycle model behind this round counted false
-  positives only and predicted 0.9955. This is the second attempt at this
-  target. The previous design gave 0.9285.
-- The 1,024-cycle bound of a lookup positive at every length is measured
-  (669 cycles for IPv6 at full size, 785 at the reduced size of
-  `t_eq4_bound 45`), but the argument in doc/design.rst ("Probe-work
+  target: 0.9152 lookups per cycle (target 0.99), `make perf` line 207,
+  listed in `dv/tests/known_issues.txt`. The probe-work credits hold intake
+  in 462 cycles, but intake waited at LKP_LIMIT in 17,990 of 218,523
+  cycles. In a nested table every covering route tests positive, 3.3
+  positive answers a lookup at full size (2.3 at the reduced size, where
+  the line passes), and the four positive ports of reassembly make long
+  lookups leave the filter stage late. More positive ports, or the full
+  answer decode of the previous reassembly (120,347 cells), would remove
+  that wait. This is the second attempt at this target. The previous
+  design gave 0.9285.
+- The 1,024-cycle bound of a lookup positive at every length is measured,
+  not proved. The worst measured lookups are 449 cycles for IPv6 at full
+  size (`t_eq4_bound 205`), 573 with every key on one hash-table bank
+  pair (`t_eq4_bound 209`), and 585 at the reduced size of
+  `t_eq4_bound 113` to 115, under 1,024 in every line of `t_bound_mix`
+  (drawn seed matrices, pools and limits). Within a probe lane the request
+  register goes to the oldest lookup with a probe ready and the stages
+  ahead of it give way, but the argument in doc/design.rst ("Probe-work
   credits") does not close: its serial sum is 1,151 cycles at the pool of
-  512, and younger work can pass an older lookup at the positive ports, in
-  the issue stage and at a probe retry, and many older lookups of one /16
-  can queue in its banks. The pool stays at 512 for the rate.
+  512, younger work can pass an older lookup at the positive ports of
+  reassembly and in the filter stage's issue stage, many older lookups of
+  one /16 can queue in its banks, and a lookup that has passed a lane's
+  pick can be sent back through it by an older one, up to two cycles each
+  time, with the count of such restarts not bounded by the argument. The
+  pool stays at 512 for the rate. This is the second attempt at this
+  target.
 - The filter bank comes from the family, the top 21 address bits and the
   length. A stream of one /21 whose lookups query a pair of lengths that
   share a bank ((L, L+16) for L from 17 to 31, or 53 and 64) runs at 0.5
@@ -328,6 +338,8 @@ layout's filter and hash-table sizes, with the index at full size.
   entry stays in one of its two buckets at every write" is proved by
   k-induction (depth 8) with helper invariants, at 16 buckets and a reduced
   seed. The proofs start from the reset seed and do not prove liveness.
+  The probe unit's proof takes a reorder head that stays or moves on by one
+  slot a cycle, as release does.
 - Mutants M001 and M027 are waived with their reasons, not proved.
 - The lookup rate with a busy engine (`t_perf_update`) is measured at 98%
   table load, where most inserts end with TABLE_FULL after a relocation
