@@ -45,8 +45,8 @@ module jl_prb_formal #(
   logic         init_done;
   logic         eng_done;
 
-  // The reorder head is a free input, since it only steers age order, and
-  // a lookup may take any free slot. The seed is the reset value, because a
+  // The reorder head moves as release moves it (see the input contract),
+  // and a lookup may take any free slot. The seed is the reset value, because a
   // symbolic seed makes every hash bit a product of two unknowns.
   jl_prb #(
       .HT_BUCKET_AW(AW)
