@@ -65,7 +65,7 @@ endtask
 // initialised, is never accepted and counts as no stall of any kind.
 task automatic pool_after_reset(input string when);
   int ready_cycles = 0;
-  longint accepted_before = lookups_accepted;
+  longint accepted_before;
   bit [31:0] value;
 
   // three edges in reset
@@ -73,6 +73,10 @@ task automatic pool_after_reset(input string when);
   #0.3 reset_assert();
   repeat (2) @(posedge clk);
   @(posedge clk);
+
+  // A lookup of the traffic before the reset can still be accepted at the
+  // first edge above, so the count starts in reset.
+  accepted_before = lookups_accepted;
 
   // tvalid rises with rst_n and stays up for 100 cycles
   #0.3;
