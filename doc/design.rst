@@ -223,10 +223,11 @@ most the sum below, with P for ``PROBE_POOL``.
 
 The terms add work that in fact overlaps (older lookups probe while later
 ones pass the filter stage), so the sum is well above what a run gives:
-``t_eq4_bound`` 205 (``make perf``) measured 772 cycles for IPv6 at 512
-with the old accounting, and ``t_eq4_bound`` 45 (``make test``), a stream
-of one address positive at every length with ``LKP_LIMIT`` at 128,
-measured 785 cycles at the reduced table size. At a pool of 512 the sum
+``t_eq4_bound`` 205 (``make perf``) measured 449 cycles for IPv6 at 512,
+``t_eq4_bound`` 209 (``make perf``, every key on one hash-table bank pair)
+573 cycles, and ``t_eq4_bound`` 45 (``make test``), a stream of one
+address positive at every length with ``LKP_LIMIT`` at 128, 404 cycles at
+the reduced table size. At a pool of 512 the sum
 is 1,151 cycles, over the bound. Taken as a serial sum it would allow a
 pool of about 415, and the cases below lower that further.
 

@@ -293,9 +293,9 @@ layout's filter and hash-table sizes, with the index at full size.
 - The 1,024-cycle bound of a lookup positive at every length is measured,
   not proved. The worst measured lookups are 449 cycles for IPv6 at full
   size (`t_eq4_bound 205`), 573 with every key on one hash-table bank
-  pair (`t_eq4_bound 209`), and 585 at the reduced size of
-  `t_eq4_bound 113` to 115, under 1,024 in every line of `t_bound_mix`
-  (drawn seed matrices, pools and limits). Within a probe lane the request
+  pair (`t_eq4_bound 209`), 588 at the reduced size of `t_eq4_bound 113`
+  to 115, and 413 over the ten lines of `t_bound_mix` (drawn seed
+  matrices, pools and limits). Within a probe lane the request
   register goes to the oldest lookup with a probe ready and the stages
   ahead of it give way, but the argument in doc/design.rst ("Probe-work
   credits") does not close: its serial sum is 1,151 cycles at the pool of
@@ -312,13 +312,14 @@ layout's filter and hash-table sizes, with the index at full size.
   lookups per cycle, and the routes of one /21 and length share one bank,
   so a /21 with very many routes at one length raises that bank's false
   positives. The targets' random lookups spread both.
-- `t_ecc_status 28` fails: the delete of a short IPv6 route beside a bad
-  hash-table entry returns ECC_ERROR where the test expects OK, and the
-  later steps of the case follow from that. The covering-route search of a
-  short delete probes the buckets of every shorter length, and at the
-  test's reduced table size one of them can be the bucket of the bad
-  entry, for which the specification asks ECC_ERROR. The test does not
-  model that; the cause has not been confirmed.
+- `t_ecc_status 28` failed on the previous revision: the delete of a short
+  IPv6 route beside a bad hash-table entry returned ECC_ERROR where the
+  test expected OK. It passes on this revision, whose testbench draws
+  differently since tests were added, and the cause of the earlier failure
+  was not found. The covering-route search of a short delete probes the
+  buckets of every shorter length, and at the test's reduced table size
+  one of them can be the bucket of a bad entry, for which the
+  specification asks ECC_ERROR, which the test does not model.
 - The median latency target at full offered load is met by limiting the
   lookups in flight (LKP_LIMIT, default 24). At one lookup offered every
   cycle and one response a cycle, a cycle in which the reorder head is late
