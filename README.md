@@ -314,9 +314,9 @@ layout's filter and hash-table sizes, with the index at full size.
   positives. The targets' random lookups spread both.
 - `t_ecc_status 28` failed on the previous revision: the delete of a short
   IPv6 route beside a bad hash-table entry returned ECC_ERROR where the
-  test expected OK. It passes on this revision, whose testbench draws
-  differently since tests were added, and the cause of the earlier failure
-  was not found. The covering-route search of a short delete probes the
+  test expected OK. It passes on this revision. Whether the changes of the
+  probe unit or the testbench's changed random draws made the difference
+  was not determined, and the cause of the earlier failure was not found. The covering-route search of a short delete probes the
   buckets of every shorter length, and at the test's reduced table size
   one of them can be the bucket of a bad entry, for which the
   specification asks ECC_ERROR, which the test does not model.
