@@ -258,11 +258,11 @@ repair after the clock tree, on estimated wires. There the pack register
 estimate, came to -96 ps after the setup repair and to -8 ps after a second
 round that followed the hold repair, when the trial was stopped.
 
-The gate-level checks pass on revision ce4f8bc and have not been run on
-ab1bc82: `make gate-reset` (16 control outputs known for 200 cycles after
-reset) and `make gate-test` (`t_smoke`, seed 2, 300,142 cycles with every
-output checked and none unknown). The netlist has 628,581 cells at the
-layout's filter and hash-table sizes, with the index at full size.
+The gate-level checks pass on revision 18b61ac: `make gate-reset` (16
+control outputs known for 200 cycles after reset) and `make gate-test`
+(`t_smoke`, seed 2, 300,178 cycles with every output checked and none
+unknown). The netlist has 637,543 cells at the layout's filter and
+hash-table sizes, with the index at full size.
 
 ## Known issues
 
