@@ -99,28 +99,21 @@ writes its own times to `build/test/seconds.tsv`.
 to `build/ci/` and gets a share of the cores (all of them, or `CI_CORES`):
 half to the tests, three eighths to the mutants, and two eighths each to
 coverage and the proofs. The run fails if any target fails or ends without
-an exit status, and it prints each target's time and last line. One after
-another, the six targets took 46 minutes (2,753 s) on a clean clone of the
-previous filter stage, on an 8-core machine that was also running
-simulations and synthesis. The side-by-side run on a clean clone of
-f13c2da, on the same machine beside a layout and two full-size
-simulations, failed: lint and elab passed, `make mutants` passed (30 rows,
-1,088 s), `make test` gave 61 passed and 3 failed (2,484 s), and `make
-formal` 25 passed and 2 failed, the two k-induction tasks of `jl_rob`
-stopping at the limit of 1,800 s. Of the failed tests, `unit/bffront` had
-not wired the lanes' new head-bank output to the issue stage and
-`unit/bf` still expected the positive ports of an earlier draft of the
-design; both testbenches were corrected afterwards and pass alone (the
-filter unit at 0.9937, 0.6824 and 0.4572 lookups a cycle). `t_ecc_status
-28` is listed under Known issues. Run alone afterwards beside that CI run,
-`jl_rob`'s data task passed in 906 s, and `.ci/run` now gives each proof
-an hour. A whole side-by-side run after these changes has not been made. The other targets are `make perf` (the
-performance targets at full size, about an hour), `make synth` (full-size synthesis), `make pnr` (layout of
-every unit at reduced table sizes, then `make pnr-report`; one unit with
-`make pnr-unit UNIT=jl_rob`), `make gate-test` and `make gate-reset`
-(gate-level checks of the synthesized block) and `make queried-lengths`
-(the queried lengths per lookup of the full-size public-shaped table,
-written to `dv/tests/cases/queried_lengths_public.txt`). The tools and the step each
+an exit status, and it prints each target's time and last line. On a clean
+clone of 96bd68f, on an 8-core machine, the side-by-side run passed in 27
+minutes (the longest target, coverage, 1,626 s): lint, elab, `make test`
+(79 passed, 876 s), `make coverage`, `make formal` (27 passed, 1,141 s)
+and `make mutants` (30 passed, 356 s). The commits after it change only
+documents and tool logs.
+
+The other targets are `make perf` (the performance targets at full size;
+its longest line, the /0 walk, takes about 18 minutes), `make synth`
+(full-size synthesis), `make pnr` (layout of every unit at reduced table
+sizes, then `make pnr-report`; one unit with `make pnr-unit UNIT=jl_rob`),
+`make gate-test` and `make gate-reset` (gate-level checks of the
+synthesized block) and `make queried-lengths` (the queried lengths per
+lookup of the full-size public-shaped table, written to
+`dv/tests/cases/queried_lengths_public.txt`). The tools and the step each
 one runs are described in tools/README.rst.
 
 Coverage (`make coverage`) builds the testbench in Verilator with line,
@@ -130,13 +123,9 @@ and the top-level tests of `dv/coverage/runs.txt` at table sizes
 checks the lines and branches of `rtl/*.v` against 90% and every cover
 point in `rtl/sva/`. The top-level build defines `JL_TB_COVERAGE_TESTS`,
 under which the testbench calls only the tests of those runs. Exclusions
-with their reasons are in `dv/coverage/exclusions.txt`. The last complete
-run, on the previous revision of the filter stage, measured 99.5% of lines
-(1,655 of 1,664) and 99.1% of branches (993 of 1,002), with every cover
-point hit; `doc/verification.rst` gives the point counts. On this revision
-the coverage build of the side-by-side CI run compiled every unit and the
-top level, but its runs had not finished when this was written, so no
-figure is given for it.
+with their reasons are in `dv/coverage/exclusions.txt`. The CI run above
+measured 99.2% of lines (1,756 of 1,771) and 99.1% of branches (1,047 of
+1,056), with all 43 cover points hit.
 
 ## Measured results
 
