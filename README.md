@@ -55,8 +55,9 @@ two-choice cuckoo hash table.
 - Cuckoo hash table of 8 banks x 16,384 buckets x 4 ways with SECDED. Both
   buckets of a key are read in the same cycle by one of two probe lanes,
   longest length first, and a miss goes straight on to the next length.
-  Each lane gives its bank request to the oldest of its lookups with a
-  probe ready, and a younger lookup ahead of an older one gives way.
+  Each lane orders its bank request by age: the oldest candidate takes it,
+  a retry waits while an older lookup of the lane is waiting, and a younger
+  lookup ahead of an older one gives way.
 - Hitless insert, delete and modify. The update engine fences between
   commands, writes in an order that never exposes a third answer,
   relocates entries copy-before-clear after a breadth-first search of up
@@ -285,8 +286,8 @@ hash-table sizes, with the index at full size.
   pair (`t_eq4_bound 209`), 588 at the reduced size of `t_eq4_bound 113`
   to 115, and 413 over the ten lines of `t_bound_mix` (drawn seed
   matrices, pools and limits). Within a probe lane the request
-  register goes to the oldest lookup with a probe ready and the stages
-  ahead of it give way, but the argument in doc/design.rst ("Probe-work
+  register goes to the oldest candidate and the stages ahead of it give
+  way, but the argument in doc/design.rst ("Probe-work
   credits") does not close: its serial sum is 1,151 cycles at the pool of
   512, younger work can pass an older lookup at the positive ports of
   reassembly and in the filter stage's issue stage, many older lookups of
@@ -305,8 +306,9 @@ hash-table sizes, with the index at full size.
   IPv6 route beside a bad hash-table entry returned ECC_ERROR where the
   test expected OK. It passes on this revision. Whether the changes of the
   probe unit or the testbench's changed random draws made the difference
-  was not determined, and the cause of the earlier failure was not found. The covering-route search of a short delete probes the
-  buckets of every shorter length, and at the test's reduced table size
+  was not determined, and the cause of the earlier failure was not found.
+  The covering-route search of a short delete probes the buckets of every
+  shorter length, and at the test's reduced table size
   one of them can be the bucket of a bad entry, for which the
   specification asks ECC_ERROR, which the test does not model.
 - The median latency target at full offered load is met by limiting the
@@ -317,7 +319,12 @@ hash-table sizes, with the index at full size.
 - The port budgets rest on allowances of 100 ps for the wire and 50 ps for
   the clock skew between two units, which no layout of the whole block has
   checked. The port clock of a unit layout is its median register, so the
-  skew within a unit is charged to its port paths.
+  skew within a unit is charged to its port paths. In the full-size
+  synthesis two joined paths have less than the 150 ps those allowances
+  need: -117 ps from `jl_idx` into the pack register of `jl_bf`, and
+  -29 ps from a probe lane's fall-back valid into the head register of
+  `jl_rob`, both in a run whose clock synthesis relaxed for the filter
+  stage.
 - `make coverage` runs ten top-level tests. The newer tests (t_err_count and
   the tests where commands, errors, register writes, resets and
   back-pressure meet) are not among them, because adding them to the
