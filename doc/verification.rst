@@ -354,6 +354,45 @@ lists is an error and fails the run.
        48. Every answer and tag is checked, the filter queries (0x118) must
        be 48 a lookup and the positive ones (0x11C) at least the forced
        count
+   * - t_positive_ports
+     - lone lookups positive at exactly 1 to 12 lengths in one cycle, every
+       query in its own filter bank, in IPv4 and in IPv6 with up to 16 and
+       with 17 to 32 queried lengths. The longest positive length answers,
+       so each takes one probe and must take 15, 16 or 17 cycles, one more
+       for each further group of four positive answers. Then bursts of
+       lookups under nested routes at 10 to 48 lengths (about 14 positive
+       answers a lookup) at LKP_LIMIT 128 and 24, the response port open and
+       stalled, with and without followers. Every answer and tag is checked,
+       the filter queries, positive answers, probes and lookups without a
+       probe (0x118, 0x11C, 0x120, 0x188) must equal the sums that the model
+       and the filter words give, and with the response port open every
+       lookup must be answered within 1,024 cycles
+   * - t_release_mix
+     - IPv6 lookups of 33, 40 and 48 queried lengths at random among IPv4
+       lookups of none, one and sixteen, back to back, so that lookups of
+       three reassembly entries and of one, with and without positive
+       answers, leave the filter stage together. A fifth are followed by a
+       follower and a tenth by a twin that differs inside the queried
+       lengths and must not borrow. It runs at LKP_LIMIT 128 and 24 with the
+       response port open and stalled 30% and 60%, checked as in
+       t_positive_ports. Then lone leaders with no to three probes, each
+       followed by a follower once its response has left: the leaders must
+       take the table's latency plus a cycle for each further query in the
+       busiest bank (IPv6 of three groups included), the followers 8, 13, 16
+       or 19 cycles, and a twin and a lookup after an insert the latency of
+       a lookup that reads the filter. With ``+LEADERS=n`` n more lone
+       IPv6 leaders of three groups are timed, three to a chain, answered
+       at its shortest length after none, one or two misses
+   * - t_latency_reset
+     - the five unloaded latencies of the Performance section (7, 10, 15,
+       18, 21) for lookups whose 16 IPv4 or 32 IPv6 queries go to as many
+       filter banks. A lookup offered from the first cycle after a reset is
+       held through initialisation and the commands that build its case,
+       must be accepted in the cycle in which ``bvalid`` of the LOOKUP_EN
+       write rises, and must take its figure. The same cases are then timed
+       on a populated table, each after a stretch of lookups and commands.
+       The statistics must count the case's queries, positive answers and
+       probes. One family per line of the test list
    * - t_full_churn
      - 1,010 long routes offered to a hash table of 1,024 entries, then
        inserts, deletes and modifies under lookups of installed routes, so

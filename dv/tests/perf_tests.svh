@@ -24,6 +24,8 @@
 `include "t_cover_ecc.svh"
 `include "t_probe_pool.svh"
 `include "t_full_churn.svh"
+`include "t_positive_ports.svh"
+`include "t_latency_reset.svh"
 
 task automatic run_extra_test(input string name, output bit found);
   found = 1;
@@ -55,6 +57,9 @@ task automatic run_extra_test(input string name, output bit found);
     "t_probe_pool": t_probe_pool();
     "t_full_churn": t_full_churn();
     "t_filter_credit": t_filter_credit();
+    "t_positive_ports": t_positive_ports();
+    "t_release_mix": t_release_mix();
+    "t_latency_reset": t_latency_reset();
 `endif
     default: found = 0;
   endcase
