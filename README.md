@@ -46,7 +46,8 @@ two-choice cuckoo hash table.
   lookup, up to all 48, is one query in a stream over 32 lanes, so a lookup
   costs its query count over 32 issue slots. A query's bank comes from the
   family, the top 21 address bits and the length, so the queries of one
-  lookup share a bank at most twice. Two ports a bank, one bank read
+  lookup at lengths 21 and longer share a bank at most twice (the lengths
+  17 to 20 can add up to four more, see doc/design.rst). Two ports a bank, one bank read
   answers every queued query to the same word, reassembly counts each
   entry's open answers and writes positive answers through four ports, up
   to two lookups leave a cycle in order, and a lookup identical to the one
