@@ -107,7 +107,9 @@ synth: flow-home
 # netlist with its RTL; UNIT picks one unit, and without it every unit is run
 RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_LIST))
 UNIT ?=
-PNR_UNITS = $(or $(UNIT),$(UNITS))
+# the longest runs first
+PNR_UNITS = $(or $(UNIT),jl_bf jl_prb $(filter-out jl_bf jl_prb,$(UNITS)))
+PNR_JOBS ?= 2
 PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
 unit_params = $(foreach param,$(PNR_PARAMS),\
   $(if $(shell grep -w 'parameter *$(firstword $(subst =, ,$(param)))' rtl/$(1).v),$(param)))
@@ -116,11 +118,13 @@ PNR_UNIT_PARAMS = $(strip $(call unit_params,$(UNIT)))
 pnr: flow-home
 	mkdir -p $(PNR_DIR)
 	status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt || status=1; \
 	exit $$status
+
+# PNR_JOBS units at a time, each on PNR_CORES cores
+pnr-unit-%: flow-home
+	$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt

@@ -40,6 +40,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
+# The filter stage's answer, pick and release paths run between its 32 banks
+# and the reassembly in one cycle, so its wires set its clock. A denser die
+# (408 um wide rather than 465 um) took 180 ps off its worst path at WC on
+# the same netlist, and a denser one still (374 um) lost 28 ps of that again.
+ifeq ($(UNIT),jl_bf)
+export CORE_UTILIZATION = 52
+export PLACE_DENSITY = 0.62
+endif
+
 # pins
 # Units have thousands of port bits (jl_csr 6,824, jl_req 9,131), more than
 # the edge of a die sized by its cells offers on M4 and M5 at every second
