@@ -82,13 +82,20 @@ module jl_bf_bank #(
   reg     [           DEPTH-1:0] bk_second;
   reg                            bk_seen;
   reg                            bk_found;
+  reg     [           DEPTH-1:0] bk_match;
+  reg     [                 1:0] bk_in_match;
+  reg     [           DEPTH-1:0] bk_read_add;
+  // read by the formal harness only
+  /* verilator lint_off UNUSEDSIGNAL */
   reg     [           DEPTH-1:0] bk_cover;
   reg     [                 1:0] bk_in_cover;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [     DEPTH*DEPTH-1:0] bk_age_next;
   reg                            bk_one_left;
   reg                            bk_none_left;
 
   // answers
+  reg     [           DEPTH-1:0] bk_lowest;
   reg     [           DEPTH-1:0] bk_give0;
   reg     [          BITS_W-1:0] bk_bits0;
   reg     [           TAG_W-1:0] bk_tag0;
@@ -100,11 +107,16 @@ module jl_bf_bank #(
   wire                           bk_any_wait;
   wire                           bk_ans_wait;
   wire                           bk_ans_free;
-  wire                           bk_may_read;
   wire                           bk_cand;
-  wire                           bk_read_ok;
+  wire                           bk_claim_free;
+  wire                           bk_claim_busy;
+  wire                           bk_read_free;
+  wire                           bk_read_busy;
   wire                           bk_read;
+  wire                           bk_any_read;
   wire                           bk_give_any0;
+  reg     [      BF_WORD_AW-1:0] bk_addr_free;
+  reg     [      BF_WORD_AW-1:0] bk_addr_busy;
 
   assign occupied   = bk_valid_q;
   assign read_state = bk_read_q;
@@ -116,15 +128,22 @@ module jl_bf_bank #(
     bk_none_left = (bk_read_q == {DEPTH{1'b0}});
   end
 
+  // Read decision. Reassembly drives ans_take late in the cycle, so the
+  // claim and the read are formed for a free and for a busy answer register
+  // from registers alone, and bk_ans_free picks between them last.
   assign bk_ans_wait = ans_valid_q && ans_pos_q;
   assign bk_ans_free = !bk_ans_wait || ans_take;
-  assign bk_may_read = bk_none_left || (bk_one_left && bk_ans_free);
   assign bk_any_wait = |bk_wait;
   assign bk_cand = bk_any_wait || (in_valid != 2'b00);
-  assign bk_read_ok = bk_may_read && !init_go;
-  assign wr_claim = wr_req && !init_go && (!bk_cand || !bk_may_read || wr_urgent);
-  assign bk_read = bk_cand && bk_read_ok && !wr_claim;
-  assign ram_en = init_go || wr_claim || bk_read;
+  assign bk_claim_free = wr_req && !init_go && (!bk_cand || !bk_one_left || wr_urgent);
+  assign bk_claim_busy = wr_req && !init_go && (!bk_cand || !bk_none_left || wr_urgent);
+  assign bk_read_free = bk_cand && bk_one_left && !init_go && !bk_claim_free;
+  assign bk_read_busy = bk_cand && bk_none_left && !init_go && !bk_claim_busy;
+
+  assign wr_claim = bk_ans_free ? bk_claim_free : bk_claim_busy;
+  assign bk_read = bk_ans_free ? bk_read_free : bk_read_busy;
+  assign ram_en = init_go || (bk_ans_free ? (bk_claim_free || bk_read_free) :
+                              (bk_claim_busy || bk_read_busy));
   assign ram_we = init_go || wr_claim;
 
   // Two queries that arrive together are taken in stream order, judged from
@@ -183,13 +202,17 @@ module jl_bf_bank #(
     end
   end
 
-  // the group of this read
+  // the group of a read, which bk_read then enables
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      bk_cover[i] = bk_read && bk_wait[i] && (bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
+      bk_match[i] = bk_wait[i] && (bk_word_q[i*BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
     end
-    bk_in_cover[0] = bk_read && in_valid[0] && (in_word[0+:BF_WORD_AW] == bk_pick_word);
-    bk_in_cover[1] = bk_read && in_valid[1] && (in_word[BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
+    bk_in_match[0] = in_valid[0] && (in_word[0+:BF_WORD_AW] == bk_pick_word);
+    bk_in_match[1] = in_valid[1] && (in_word[BF_WORD_AW+:BF_WORD_AW] == bk_pick_word);
+    bk_read_add = bk_match | (bk_slot0 & {DEPTH{bk_in_match[0]}}) |
+        (bk_slot1 & {DEPTH{bk_in_match[1]}});
+    bk_cover = bk_match & {DEPTH{bk_read}};
+    bk_in_cover = bk_in_match & {2{bk_read}};
   end
 
   // age order: a new query is younger than every other, and of two new ones
@@ -216,25 +239,29 @@ module jl_bf_bank #(
     end
   end
 
-  // the lowest read entry is answered when the answer register is free
+  // The lowest read entry is answered when the answer register is free.
+  // Its bits, tag and test come from registers and the RAM output alone,
+  // and bk_ans_free only enables the answer and the entry update.
   always @* begin
-    bk_give0 = {DEPTH{1'b0}};
-    bk_found = !bk_ans_free;
+    bk_lowest = {DEPTH{1'b0}};
+    bk_found  = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (bk_read_q[i] && !bk_found) begin
-        bk_give0[i] = 1'b1;
+        bk_lowest[i] = 1'b1;
         bk_found = 1'b1;
       end
     end
     bk_bits0 = {BITS_W{1'b0}};
     bk_tag0  = {TAG_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      bk_bits0 = bk_bits0 | ({BITS_W{bk_give0[i]}} & bk_bits_q[i*BITS_W+:BITS_W]);
-      bk_tag0  = bk_tag0 | ({TAG_W{bk_give0[i]}} & bk_tag_q[i*TAG_W+:TAG_W]);
+      bk_bits0 = bk_bits0 | ({BITS_W{bk_lowest[i]}} & bk_bits_q[i*BITS_W+:BITS_W]);
+      bk_tag0  = bk_tag0 | ({TAG_W{bk_lowest[i]}} & bk_tag_q[i*TAG_W+:TAG_W]);
     end
+    bk_give0 = bk_lowest & {DEPTH{bk_ans_free}};
   end
 
-  assign bk_give_any0 = |bk_give0;
+  assign bk_any_read  = |bk_read_q;
+  assign bk_give_any0 = bk_any_read && bk_ans_free;
 
   // test: six selects on the word, positive on bad parity
   always @* begin
@@ -260,29 +287,31 @@ module jl_bf_bank #(
       perr_q      <= 1'b0;
     end else begin
       bk_valid_q <= (bk_valid_q & ~bk_give0) | bk_slot0 | bk_slot1;
-      bk_read_q <= (bk_read_q & ~bk_give0) | bk_cover |
-          (bk_slot0 & {DEPTH{bk_in_cover[0]}}) | (bk_slot1 & {DEPTH{bk_in_cover[1]}});
-      bk_age_q <= bk_age_next;
+      if (bk_ans_free) begin
+        bk_read_q <= (bk_read_q & ~bk_lowest) | (bk_read_add & {DEPTH{bk_read_free}});
+      end else begin
+        bk_read_q <= bk_read_q | (bk_read_add & {DEPTH{bk_read_busy}});
+      end
+      bk_age_q  <= bk_age_next;
       bk_rd_b_q <= bk_read;
       if (bk_ans_free) begin
-        ans_valid_q <= bk_give_any0;
-        ans_pos_q   <= bk_give_any0 && (bk_bad || bk_set0);
+        ans_valid_q <= bk_any_read;
+        ans_pos_q   <= bk_any_read && (bk_bad || bk_set0);
       end
       freed_q <= bk_give_any0;
       perr_q  <= bk_rd_b_q && ^ram_rdata;
     end
   end
 
-  // RAM port
+  // RAM port, with the late select last
   always @* begin
+    bk_addr_free = bk_claim_free ? wr_word : bk_pick_word;
+    bk_addr_busy = bk_claim_busy ? wr_word : bk_pick_word;
     if (init_go) begin
       ram_addr  = init_addr;
       ram_wdata = {RAM_W{1'b0}};
-    end else if (wr_claim) begin
-      ram_addr  = wr_word;
-      ram_wdata = {^wr_data, wr_data};
     end else begin
-      ram_addr  = bk_pick_word;
+      ram_addr  = bk_ans_free ? bk_addr_free : bk_addr_busy;
       ram_wdata = {^wr_data, wr_data};
     end
   end

@@ -34,6 +34,7 @@ module jl_bf_perr #(
   localparam REP_W = JL_BF_BANK_W + BF_WORD_AW;
 
   integer                    b;
+  integer                    s;
 
   // error log
   reg     [JL_BF_BANK_W-1:0] pe_log_bank;
@@ -80,8 +81,12 @@ module jl_bf_perr #(
   reg  [JL_BF_BANKS*BF_WORD_AW-1:0] pe_word_q;
   reg  [          JL_BF_BANK_W-1:0] pe_ptr_q;
   reg  [           JL_BF_BANKS-1:0] pe_upper;
+  reg  [           JL_BF_BANKS-1:0] pe_upper_below;
+  reg  [           JL_BF_BANKS-1:0] pe_pend_below;
   reg  [           JL_BF_BANKS-1:0] pe_pick;
+  reg  [           JL_BF_BANKS-1:0] pe_pick_next;
   reg  [          JL_BF_BANK_W-1:0] pe_pick_bank;
+  reg  [          JL_BF_BANK_W-1:0] pe_ptr_next;
   reg  [            BF_WORD_AW-1:0] pe_pick_word;
   reg                               pe_found;
   wire                              pe_in_ready;
@@ -91,32 +96,37 @@ module jl_bf_perr #(
   wire [                 REP_W-1:0] pe_out;
   reg  [                 REP_W-1:0] pe_rep_q;
 
-  // the first pending bank at or after the pointer, else the first one
+  // The first pending bank at or after the pointer, else the first one.
+  // Both firsts come from prefix ORs of log depth, and the pointer takes the
+  // bank after the pick from the pick rotated by one, without an adder.
   always @* begin
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
       pe_upper[b] = pe_pend_q[b] && (b[JL_BF_BANK_W-1:0] >= pe_ptr_q);
     end
-    pe_pick      = {JL_BF_BANKS{1'b0}};
+    pe_upper_below = {pe_upper[JL_BF_BANKS-2:0], 1'b0};
+    pe_pend_below  = {pe_pend_q[JL_BF_BANKS-2:0], 1'b0};
+    for (s = 1; s < JL_BF_BANKS; s = s * 2) begin
+      pe_upper_below = pe_upper_below | (pe_upper_below << s);
+      pe_pend_below  = pe_pend_below | (pe_pend_below << s);
+    end
+    pe_found = (pe_pend_q != {JL_BF_BANKS{1'b0}});
+    if (pe_upper != {JL_BF_BANKS{1'b0}}) begin
+      pe_pick = pe_upper & ~pe_upper_below;
+    end else begin
+      pe_pick = pe_pend_q & ~pe_pend_below;
+    end
+    pe_pick_next = {pe_pick[JL_BF_BANKS-2:0], pe_pick[JL_BF_BANKS-1]};
+
     pe_pick_bank = {JL_BF_BANK_W{1'b0}};
+    pe_ptr_next  = {JL_BF_BANK_W{1'b0}};
     pe_pick_word = {BF_WORD_AW{1'b0}};
-    pe_found     = 1'b0;
-    for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      if (pe_upper[b] && !pe_found) begin
-        pe_pick[b]   = 1'b1;
-        pe_pick_bank = b[JL_BF_BANK_W-1:0];
-        pe_found     = 1'b1;
-      end
-    end
-    for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
-      if (pe_pend_q[b] && !pe_found) begin
-        pe_pick[b]   = 1'b1;
-        pe_pick_bank = b[JL_BF_BANK_W-1:0];
-        pe_found     = 1'b1;
-      end
-    end
     for (b = 0; b < JL_BF_BANKS; b = b + 1) begin
       if (pe_pick[b]) begin
+        pe_pick_bank = pe_pick_bank | b[JL_BF_BANK_W-1:0];
         pe_pick_word = pe_pick_word | pe_word_q[b*BF_WORD_AW+:BF_WORD_AW];
+      end
+      if (pe_pick_next[b]) begin
+        pe_ptr_next = pe_ptr_next | b[JL_BF_BANK_W-1:0];
       end
     end
   end
@@ -130,7 +140,7 @@ module jl_bf_perr #(
     end else begin
       pe_pend_q <= (pe_pend_q & ~(pe_pick &{JL_BF_BANKS{pe_push}})) | perr;
       if (pe_push) begin
-        pe_ptr_q <= pe_pick_bank + 1'b1;
+        pe_ptr_q <= pe_ptr_next;
       end
     end
   end
