@@ -1769,16 +1769,20 @@ counting this cycle's answers, so a lookup can leave in the cycle its last
 answer arrives.
 
 Answers. In every cycle each entry's count goes down by the number of this
-cycle's answers to it that count, which is a 6-bit decode of the entry part
-of each answer port's tag and a count over the 32 ports for each entry. A
+cycle's answers to it that count. The negative ones are a 6-bit decode of
+the entry part of each answer port's tag and a count over the 32 ports for
+each entry, which does not wait for the positive ports, and the positive
+ones written this cycle, at most four, come off last. A
 negative answer counts in the cycle it is in its bank's answer register.
 Positive answers are rare (about one per probed lookup, plus false
 positives at about 0.003 per query), so they are written through four
 positive ports, which any bank can use. The banks are ordered from a start
 bank that moves on by one every cycle. Ports 0 and 1 take the first and the
 last positive answer in that order, and ports 2 and 3 the first and the
-last of the other positive answers, each found by a prefix OR over the 32
-answer registers. A port sets the positive bit of its
+last of the other positive answers. The start bank is also held as a
+register mask of the banks from it up, and a prefix count saturated at two
+over each part of the order (from the start bank up, and below it) gives
+the first two and the last two answers in one pass. A port sets the positive bit of its
 answer's tag and lets the answer count. A positive answer that gets no port
 stays in its bank (see "Bank") and counts only in the cycle its bit is
 written, so a lookup is never complete with a positive bit still to come.
@@ -1837,11 +1841,16 @@ same way (``bf_rob0_*`` and ``bf_rob1_*``). Each lookup therefore has its
 own port whatever the other one does, and the pair leaves whenever both are
 complete. The head's first entry is a one-hot pointer into the ring, and
 the first entry of the lookup after it is that pointer turned by the
-head's span. Each entry's zero flag, and the flags of the two entries
-after it, are selected by these pointers, as are the positive bits of the
-three entries from each pointer (masked by the span), so the release, the
-ports and the pair are single-bit selects, and both possible next head
-pointers are formed before the pair is known.
+head's span. The head and the lookup after it lie in the six entries from
+the head pointer. Their counts after the negative answers and their
+positive bits are selected by the pointer, and every answer's tag is
+compared with their entry numbers, all in parallel with the port pick. A
+candidate entry is complete when its remaining count equals the number of
+ports that write into it this cycle, and a port's write into it is an
+AND-OR of the port's pick with those compares. The spans then choose the
+candidates of the head and of the lookup after it, so the release and the
+pair come a few gates after the pick, and both possible next head pointers
+are formed before the pair is known.
 
 A lookup with no positive slot goes to ``jl_rob`` from the release
 register. A lookup with a positive slot takes one more stage: the release

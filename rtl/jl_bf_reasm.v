@@ -165,71 +165,125 @@ module jl_bf_reasm #(
   // every cycle, so a waiting answer is taken within 32 cycles. Ports 0 and
   // 1 take the first and the last positive answer in that order, and ports 2
   // and 3 the first and the last of the others, so up to four never wait.
+  // The start bank is also kept as a mask of the banks from it up, so the
+  // pick starts from registers.
   reg [BANK_W-1:0] ra_turn_q;
+  reg [NANS-1:0] ra_pw_hi_q;
+  reg [BANK_W-1:0] ra_turn_next;
+  reg [NANS-1:0] ra_pw_hi_next;
   reg [NPOS-1:0] ra_pw_valid;
   reg [NPOS*TAG_W-1:0] ra_pw_tag;
   reg [NPOS*NANS-1:0] ra_pw_pick;
   reg [NANS-1:0] ra_pw_req;
-  reg [NANS-1:0] ra_pw_hi;
-  reg [NANS-1:0] ra_pw_rest;
 
-  // one-hot first set bit of a vector, and its last
-  function [NANS-1:0] first_of;
+  always @* begin
+    ra_turn_next = ra_turn_q + {{(BANK_W - 1) {1'b0}}, 1'b1};
+    for (a = 0; a < NANS; a = a + 1) begin
+      ra_pw_hi_next[a] = (a >= ra_turn_next);
+    end
+  end
+
+  // Set bits at or below each position, saturated at two, as {two, any};
+  // rising counts from bit 0 up, falling ones from the top down.
+  function [2*NANS-1:0] count_rising;
     input [NANS-1:0] bits;
-    reg [NANS-1:0] seen;
+    reg [NANS-1:0] one;
+    reg [NANS-1:0] two;
     integer l;
     begin
-      seen = bits;
+      one = bits;
+      two = {NANS{1'b0}};
       for (l = 1; l < NANS; l = l * 2) begin
-        seen = seen | (seen << l);
+        two = two | (two << l) | (one & (one << l));
+        one = one | (one << l);
       end
-      first_of = bits & ~(seen << 1);
+      count_rising = {two, one};
     end
   endfunction
 
-  function [NANS-1:0] last_of;
+  function [2*NANS-1:0] count_falling;
     input [NANS-1:0] bits;
-    reg [NANS-1:0] seen;
+    reg [NANS-1:0] one;
+    reg [NANS-1:0] two;
     integer l;
     begin
-      seen = bits;
+      one = bits;
+      two = {NANS{1'b0}};
       for (l = 1; l < NANS; l = l * 2) begin
-        seen = seen | (seen >> l);
+        two = two | (two >> l) | (one & (one >> l));
+        one = one | (one >> l);
       end
-      last_of = bits & ~(seen >> 1);
+      count_falling = {two, one};
     end
   endfunction
 
-  // first and last in the turned order: banks from the start bank up, then
-  // the banks below it
-  function [NANS-1:0] turned_first;
-    input [NANS-1:0] bits;
-    input [NANS-1:0] upper;
-    begin
-      turned_first = ((bits & upper) != {NANS{1'b0}}) ? first_of(bits & upper) :
-          first_of(bits & ~upper);
-    end
-  endfunction
-
-  function [NANS-1:0] turned_last;
-    input [NANS-1:0] bits;
-    input [NANS-1:0] upper;
-    begin
-      turned_last = ((bits & ~upper) != {NANS{1'b0}}) ? last_of(bits & ~upper) :
-          last_of(bits & upper);
-    end
-  endfunction
+  // Each half of the turned order (banks from the start bank up, then the
+  // banks below it) gives its first two and last two answers from one count
+  // each way, so the second pick of each end needs no second prefix pass.
+  reg [NANS-1:0] ra_pw_upper;
+  reg [NANS-1:0] ra_pw_lower;
+  reg [2*NANS-1:0] ra_upper_rise;
+  reg [2*NANS-1:0] ra_upper_fall;
+  reg [2*NANS-1:0] ra_lower_rise;
+  reg [2*NANS-1:0] ra_lower_fall;
+  reg ra_upper_any;
+  reg ra_upper_two;
+  reg ra_lower_any;
+  reg ra_lower_two;
+  reg [NANS-1:0] ra_pw_first;
+  reg [NANS-1:0] ra_pw_second;
+  reg [NANS-1:0] ra_pw_last;
+  reg [NANS-1:0] ra_pw_before_last;
 
   always @* begin
     ra_pw_req = ans_valid & ans_pos;
-    for (a = 0; a < NANS; a = a + 1) begin
-      ra_pw_hi[a] = (a >= ra_turn_q);
+    ra_pw_upper = ra_pw_req & ra_pw_hi_q;
+    ra_pw_lower = ra_pw_req & ~ra_pw_hi_q;
+    ra_upper_rise = count_rising(ra_pw_upper);
+    ra_upper_fall = count_falling(ra_pw_upper);
+    ra_lower_rise = count_rising(ra_pw_lower);
+    ra_lower_fall = count_falling(ra_pw_lower);
+    ra_upper_any = ra_upper_rise[NANS-1];
+    ra_upper_two = ra_upper_rise[2*NANS-1];
+    ra_lower_any = ra_lower_rise[NANS-1];
+    ra_lower_two = ra_lower_rise[2*NANS-1];
+
+    if (ra_upper_any) begin
+      ra_pw_first = ra_pw_upper & ~(ra_upper_rise[0+:NANS] << 1);
+    end else begin
+      ra_pw_first = ra_pw_lower & ~(ra_lower_rise[0+:NANS] << 1);
     end
-    ra_pw_pick[0*NANS+:NANS] = turned_first(ra_pw_req, ra_pw_hi);
-    ra_pw_pick[1*NANS+:NANS] = turned_last(ra_pw_req, ra_pw_hi) & ~ra_pw_pick[0*NANS+:NANS];
-    ra_pw_rest = ra_pw_req & ~turned_first(ra_pw_req, ra_pw_hi) & ~turned_last(ra_pw_req, ra_pw_hi);
-    ra_pw_pick[2*NANS+:NANS] = turned_first(ra_pw_rest, ra_pw_hi);
-    ra_pw_pick[3*NANS+:NANS] = turned_last(ra_pw_rest, ra_pw_hi) & ~ra_pw_pick[2*NANS+:NANS];
+    if (ra_upper_two) begin
+      ra_pw_second = ra_pw_upper & (ra_upper_rise[0+:NANS] << 1) &
+          ~(ra_upper_rise[NANS+:NANS] << 1);
+    end else if (ra_upper_any) begin
+      ra_pw_second = ra_pw_lower & ~(ra_lower_rise[0+:NANS] << 1);
+    end else begin
+      ra_pw_second = ra_pw_lower & (ra_lower_rise[0+:NANS] << 1) &
+          ~(ra_lower_rise[NANS+:NANS] << 1);
+    end
+    if (ra_lower_any) begin
+      ra_pw_last = ra_pw_lower & ~(ra_lower_fall[0+:NANS] >> 1);
+    end else begin
+      ra_pw_last = ra_pw_upper & ~(ra_upper_fall[0+:NANS] >> 1);
+    end
+    if (ra_lower_two) begin
+      ra_pw_before_last = ra_pw_lower & (ra_lower_fall[0+:NANS] >> 1) &
+          ~(ra_lower_fall[NANS+:NANS] >> 1);
+    end else if (ra_lower_any) begin
+      ra_pw_before_last = ra_pw_upper & ~(ra_upper_fall[0+:NANS] >> 1);
+    end else begin
+      ra_pw_before_last = ra_pw_upper & (ra_upper_fall[0+:NANS] >> 1) &
+          ~(ra_upper_fall[NANS+:NANS] >> 1);
+    end
+
+    // With three answers the second is the first of the others, and with
+    // four the one before the last is the last of the others.
+    ra_pw_pick[0*NANS+:NANS] = ra_pw_first;
+    ra_pw_pick[1*NANS+:NANS] = ra_pw_last & ~ra_pw_first;
+    ra_pw_pick[2*NANS+:NANS] = ra_pw_second & ~ra_pw_last;
+    ra_pw_pick[3*NANS+:NANS] = ra_pw_before_last & ~ra_pw_first & ~ra_pw_second;
+
     ans_take = {NANS{1'b0}};
     ra_pw_tag = {(NPOS * TAG_W) {1'b0}};
     for (g = 0; g < NPOS; g = g + 1) begin
@@ -242,19 +296,22 @@ module jl_bf_reasm #(
     end
   end
 
-  // answers that count this cycle: every negative one, and the positive
-  // ones whose bit is written
-  wire [NANS-1:0] ra_counted = ans_valid & (~ans_pos | ans_take);
+  // Answers that count this cycle: every negative one, and the positive
+  // ones whose bit is written. The negative ones are counted per entry
+  // without the pick, and the port writes, at most four, come off last.
   wire [NANS-1:0] ra_negative = ans_valid & ~ans_pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NANS-1:0] ra_counted = ans_valid & (~ans_pos | ans_take);
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // answers per entry
+  // negative answers per entry
   reg [DEPTH*HIT_W-1:0] ra_hits;
   reg [DEPTH*NANS-1:0] ra_hit_at;
 
   always @* begin
     for (e = 0; e < DEPTH; e = e + 1) begin
       for (a = 0; a < NANS; a = a + 1) begin
-        ra_hit_at[e*NANS+a] = ra_counted[a] && (ans_tag[a*TAG_W+SLOT_W+:RA_AW] == e[RA_AW-1:0]);
+        ra_hit_at[e*NANS+a] = ra_negative[a] && (ans_tag[a*TAG_W+SLOT_W+:RA_AW] == e[RA_AW-1:0]);
       end
     end
   end
@@ -285,19 +342,7 @@ module jl_bf_reasm #(
     end
   endgenerate
 
-  // Counts after this cycle's answers. An entry never gets more answers than
-  // its count, so its top hit bit stays clear and the compare is the zero test.
-  reg [DEPTH*CNT_W-1:0] ra_count_now;
-  reg [DEPTH-1:0] ra_zero;
-
-  always @* begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      ra_count_now[e*CNT_W+:CNT_W] = ra_count_q[e*CNT_W+:CNT_W] - ra_hits[e*HIT_W+:CNT_W];
-      ra_zero[e] = (ra_count_q[e*CNT_W+:CNT_W] == ra_hits[e*HIT_W+:CNT_W]);
-    end
-  end
-
-  // positive bits written this cycle
+  // positive bits written this cycle, and the port writes per entry
   reg [DEPTH*NSLOT-1:0] ra_spos_now;
   reg [ NPOS*DEPTH-1:0] ra_pw_entry;
   reg [ NPOS*NSLOT-1:0] ra_pw_slot;
@@ -321,6 +366,30 @@ module jl_bf_reasm #(
           end
         end
       end
+    end
+  end
+
+  function automatic [2:0] count4;
+    input [NPOS-1:0] bits;
+    begin
+      count4 = {2'd0, bits[0]} + {2'd0, bits[1]} + {2'd0, bits[2]} + {2'd0, bits[3]};
+    end
+  endfunction
+
+  // Counts after this cycle's answers. The zero flags are only read by the
+  // bound checker; release uses the candidates below.
+  reg [DEPTH*CNT_W-1:0] ra_count_neg;
+  reg [DEPTH*CNT_W-1:0] ra_count_now;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [DEPTH-1:0] ra_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      ra_count_neg[e*CNT_W+:CNT_W] = ra_count_q[e*CNT_W+:CNT_W] - ra_hits[e*HIT_W+:CNT_W];
+      ra_count_now[e*CNT_W+:CNT_W] = ra_count_neg[e*CNT_W+:CNT_W] - {2'd0, count4({ra_pw_entry[3*DEPTH+e], ra_pw_entry[2*DEPTH+e],
+                         ra_pw_entry[1*DEPTH+e], ra_pw_entry[0*DEPTH+e]})};
+      ra_zero[e] = (ra_count_now[e*CNT_W+:CNT_W] == {CNT_W{1'b0}});
     end
   end
 
@@ -379,55 +448,124 @@ module jl_bf_reasm #(
   wire [DEPTH-1:0] ra_pair_oh = turn(ra_next_oh, ra_next_span);
   wire [DEPTH-1:0] ra_head_oh_one = turn(ra_head_oh_q, 2'd1);
 
-  // Zero flags from the head's first entry on, offsets 0 to 5, selected in
-  // parallel with the records; the spans then pick among them.
-  reg [2*MAX_SPAN-1:0] ra_zero_at;
-  reg [MAX_SPAN-1:0] ra_next_zero;
+  // Candidates: the six entries from the head's first entry on, which hold
+  // the head and the lookup after it. Their counts after the negative
+  // answers and their positive bits are selected in parallel with the pick,
+  // and each answer's tag is compared with their numbers.
+  localparam NCAND = 2 * MAX_SPAN;
+
+  reg [NCAND*CNT_W-1:0] ra_cand_rem;
+  reg [NCAND*NSLOT-1:0] ra_cand_spos;
+  reg [NANS*NCAND-1:0] ra_ans_cand;
+  reg [NCAND*RA_AW-1:0] ra_cand_entry;
   reg [RA_AW-1:0] ra_at;
 
   always @* begin
-    for (j = 0; j < 2 * MAX_SPAN; j = j + 1) begin
-      ra_zero_at[j] = 1'b0;
+    for (j = 0; j < NCAND; j = j + 1) begin
+      ra_cand_entry[j*RA_AW+:RA_AW] = ra_head_q[RA_AW-1:0] + j[RA_AW-1:0];
+      ra_cand_rem[j*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      ra_cand_spos[j*NSLOT+:NSLOT] = {NSLOT{1'b0}};
       for (e = 0; e < DEPTH; e = e + 1) begin
         ra_at = e[RA_AW-1:0] + j[RA_AW-1:0];
-        ra_zero_at[j] = ra_zero_at[j] || (ra_head_oh_q[e] && ra_zero[ra_at]);
+        ra_cand_rem[j*CNT_W+:CNT_W] = ra_cand_rem[j*CNT_W+:CNT_W] |
+            ({CNT_W{ra_head_oh_q[e]}} & ra_count_neg[ra_at*CNT_W+:CNT_W]);
+        ra_cand_spos[j*NSLOT+:NSLOT] = ra_cand_spos[j*NSLOT+:NSLOT] |
+            ({NSLOT{ra_head_oh_q[e]}} & ra_spos_q[ra_at*NSLOT+:NSLOT]);
       end
     end
-    for (j = 0; j < MAX_SPAN; j = j + 1) begin
-      case (ra_head_span)
-        2'd2: ra_next_zero[j] = ra_zero_at[j+2];
-        2'd3: ra_next_zero[j] = ra_zero_at[j+3];
-        default: ra_next_zero[j] = ra_zero_at[j+1];
-      endcase
+    for (a = 0; a < NANS; a = a + 1) begin
+      for (j = 0; j < NCAND; j = j + 1) begin
+        ra_ans_cand[a*NCAND+j] = (ans_tag[a*TAG_W+SLOT_W+:RA_AW] == ra_cand_entry[j*RA_AW+:RA_AW]);
+      end
     end
   end
 
-  wire ra_head_done = ra_head_valid && ra_zero_at[0] &&
-      (ra_head_span < 2'd2 || ra_zero_at[1]) && (ra_head_span < 2'd3 || ra_zero_at[2]);
-  wire ra_next_done = ra_next_valid && ra_next_zero[0] &&
-      (ra_next_span < 2'd2 || ra_next_zero[1]) && (ra_next_span < 2'd3 || ra_next_zero[2]);
-
-  // positive slots by rank of the head and the next lookup, within the span
-  reg [JL_NLONG-1:0] ra_head_rank_pos;
-  reg [JL_NLONG-1:0] ra_next_rank_pos;
-  reg [RA_AW-1:0] ra_pos_at;
+  // ports that write into each candidate
+  reg [NPOS*NCAND-1:0] ra_pw_cand;
+  reg [NPOS-1:0] ra_cand_pw;
+  reg [NCAND-1:0] ra_cand_done;
+  reg [NCAND*NSLOT-1:0] ra_cand_spos_now;
+  reg [NCAND-1:0] ra_cand_pos_any;
 
   always @* begin
-    ra_head_rank_pos = {JL_NLONG{1'b0}};
-    ra_next_rank_pos = {JL_NLONG{1'b0}};
-    for (j = 0; j < MAX_SPAN; j = j + 1) begin
-      for (e = 0; e < DEPTH; e = e + 1) begin
-        ra_pos_at = e[RA_AW-1:0] + j[RA_AW-1:0];
-        ra_head_rank_pos[j*NSLOT+:NSLOT] = ra_head_rank_pos[j*NSLOT+:NSLOT] |
-            ({NSLOT{ra_head_oh_q[e]}} & ra_spos_now[ra_pos_at*NSLOT+:NSLOT]);
-        ra_next_rank_pos[j*NSLOT+:NSLOT] = ra_next_rank_pos[j*NSLOT+:NSLOT] |
-            ({NSLOT{ra_next_oh[e]}} & ra_spos_now[ra_pos_at*NSLOT+:NSLOT]);
+    for (g = 0; g < NPOS; g = g + 1) begin
+      for (j = 0; j < NCAND; j = j + 1) begin
+        ra_pw_cand[g*NCAND+j] = 1'b0;
+        for (a = 0; a < NANS; a = a + 1) begin
+          ra_pw_cand[g*NCAND+j] = ra_pw_cand[g*NCAND+j] |
+              (ra_pw_pick[g*NANS+a] & ra_ans_cand[a*NCAND+j]);
+        end
       end
+    end
+    for (j = 0; j < NCAND; j = j + 1) begin
+      ra_cand_pw = {ra_pw_cand[3*NCAND+j], ra_pw_cand[2*NCAND+j], ra_pw_cand[1*NCAND+j],
+                    ra_pw_cand[0*NCAND+j]};
+      ra_cand_done[j] = (ra_cand_rem[j*CNT_W+:CNT_W] == {2'd0, count4(ra_cand_pw)});
+      ra_cand_spos_now[j*NSLOT+:NSLOT] = ra_cand_spos[j*NSLOT+:NSLOT];
+      for (g = 0; g < NPOS; g = g + 1) begin
+        ra_cand_spos_now[j*NSLOT+:NSLOT] = ra_cand_spos_now[j*NSLOT+:NSLOT] |
+            ({NSLOT{ra_pw_cand[g*NCAND+j]}} & ra_pw_slot[g*NSLOT+:NSLOT]);
+      end
+      ra_cand_pos_any[j] = (ra_cand_spos[j*NSLOT+:NSLOT] != {NSLOT{1'b0}}) ||
+          (ra_cand_pw != {NPOS{1'b0}});
+    end
+  end
+
+  // Candidates each lookup needs complete: the head's are 0 to span - 1,
+  // and the next lookup's start at the head's span (at 1 when it reads 0).
+  reg [NCAND-1:0] ra_head_need;
+  reg [NCAND-1:0] ra_next_need;
+  reg [2:0] ra_next_first;
+
+  always @* begin
+    case (ra_head_span)
+      2'd2: ra_next_first = 3'd2;
+      2'd3: ra_next_first = 3'd3;
+      default: ra_next_first = 3'd1;
+    endcase
+    for (j = 0; j < NCAND; j = j + 1) begin
+      ra_head_need[j] = (j < ra_head_span) || (j == 0);
+      ra_next_need[j] = (j[2:0] >= ra_next_first) &&
+          (j[2:0] < ra_next_first + {1'b0, ra_next_span}) || (j[2:0] == ra_next_first);
+    end
+  end
+
+  wire ra_head_done = ra_head_valid && ((ra_cand_done | ~ra_head_need) == {NCAND{1'b1}});
+  wire ra_next_done = ra_next_valid && ((ra_cand_done | ~ra_next_need) == {NCAND{1'b1}});
+
+  // Positive slots by rank of the head and the next lookup, within the span.
+  // The next lookup's three entries start at the head's span, at 0 when it
+  // reads 0, so both selects match the one-hot turn of the head pointer.
+  reg [JL_NLONG-1:0] ra_head_rank_pos;
+  reg [JL_NLONG-1:0] ra_next_rank_pos;
+  reg ra_head_any;
+  reg ra_next_any;
+
+  always @* begin
+    ra_head_any = 1'b0;
+    ra_next_any = 1'b0;
+    for (j = 0; j < MAX_SPAN; j = j + 1) begin
+      ra_head_rank_pos[j*NSLOT+:NSLOT] = ra_cand_spos_now[j*NSLOT+:NSLOT];
+      case (ra_head_span)
+        2'd1: ra_next_rank_pos[j*NSLOT+:NSLOT] = ra_cand_spos_now[(j+1)*NSLOT+:NSLOT];
+        2'd2: ra_next_rank_pos[j*NSLOT+:NSLOT] = ra_cand_spos_now[(j+2)*NSLOT+:NSLOT];
+        2'd3: ra_next_rank_pos[j*NSLOT+:NSLOT] = ra_cand_spos_now[(j+3)*NSLOT+:NSLOT];
+        default: ra_next_rank_pos[j*NSLOT+:NSLOT] = ra_cand_spos_now[j*NSLOT+:NSLOT];
+      endcase
       if (j >= ra_head_span) begin
         ra_head_rank_pos[j*NSLOT+:NSLOT] = {NSLOT{1'b0}};
+      end else begin
+        ra_head_any = ra_head_any || ra_cand_pos_any[j];
       end
       if (j >= ra_next_span) begin
         ra_next_rank_pos[j*NSLOT+:NSLOT] = {NSLOT{1'b0}};
+      end else begin
+        case (ra_head_span)
+          2'd1: ra_next_any = ra_next_any || ra_cand_pos_any[j+1];
+          2'd2: ra_next_any = ra_next_any || ra_cand_pos_any[j+2];
+          2'd3: ra_next_any = ra_next_any || ra_cand_pos_any[j+3];
+          default: ra_next_any = ra_next_any || ra_cand_pos_any[j];
+        endcase
       end
     end
   end
@@ -451,8 +589,8 @@ module jl_bf_reasm #(
   assign ra_bypass = alloc_valid && ra_empty && !alloc_follow && (alloc_total == 6'd0);
   assign ra_head_spos = ra_head_follow ? ra_last_spos_q : ra_head_rank_pos;
   assign ra_next_spos = ra_next_follow ? ra_head_spos : ra_next_rank_pos;
-  assign ra_head_to_prb = (ra_head_spos != {JL_NLONG{1'b0}});
-  assign ra_next_to_prb = (ra_next_spos != {JL_NLONG{1'b0}});
+  assign ra_head_to_prb = ra_head_follow ? (ra_last_spos_q != {JL_NLONG{1'b0}}) : ra_head_any;
+  assign ra_next_to_prb = ra_next_follow ? ra_head_to_prb : ra_next_any;
   assign ra_head_odd = ra_head_slot[0];
   assign pair = ra_pair;
 
@@ -495,6 +633,9 @@ module jl_bf_reasm #(
     end
   end
 
+  // lookups in the ring with this cycle's allocation, before release
+  wire [RA_AW:0] ra_lookups_kept = ra_lookups_q + {{RA_AW{1'b0}}, ra_alloc_store};
+
   // ring, counts and positive bits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -513,6 +654,7 @@ module jl_bf_reasm #(
       ra_last_spos_q  <= {JL_NLONG{1'b0}};
       ra_head_slot_q  <= {SLOT_BITS{1'b0}};
       ra_turn_q       <= {BANK_W{1'b0}};
+      ra_pw_hi_q      <= {NANS{1'b1}};
     end else begin
       for (e = 0; e < DEPTH; e = e + 1) begin
         if (ra_alloc_take[e]) begin
@@ -523,12 +665,18 @@ module jl_bf_reasm #(
           ra_spos_q[e*NSLOT+:NSLOT]  <= ra_spos_now[e*NSLOT+:NSLOT];
         end
       end
-      ra_turn_q <= ra_turn_q + {{(BANK_W - 1) {1'b0}}, 1'b1};
+      ra_turn_q  <= ra_turn_next;
+      ra_pw_hi_q <= ra_pw_hi_next;
       if (alloc_valid) begin
         ra_tail_q <= ra_tail_q + ra_alloc_span_w[RA_AW:0];
       end
-      ra_lookups_q <= ra_lookups_q + {{RA_AW{1'b0}}, ra_alloc_store} -
-          {{RA_AW{1'b0}}, ra_release} - {{RA_AW{1'b0}}, ra_pair};
+      if (ra_pair) begin
+        ra_lookups_q <= ra_lookups_kept - {{(RA_AW - 1) {1'b0}}, 2'd2};
+      end else if (ra_release) begin
+        ra_lookups_q <= ra_lookups_kept - {{RA_AW{1'b0}}, 1'b1};
+      end else begin
+        ra_lookups_q <= ra_lookups_kept;
+      end
       if (ra_alloc_store) begin
         ra_wr_store_q <= !ra_wr_store_q;
         if (ra_wr_store_q) begin
