@@ -1487,7 +1487,13 @@ each group moves down as one block by the number of lengths not queried in
 the groups above it, which ``jl_bf_rank`` gives with the total ``k``. Each
 step takes two bits of the gap a stage, lowest first, and because the gaps
 never fall from one length to the next shorter one, no two hashes
-meet at a stage. An IPv4 lookup counts the 32 IPv6 lengths as not queried. For
+meet at a stage. The group step's selects do not ride with the data.
+Before stage ``s`` the block of group ``g`` fills the positions from
+``40 - 8g - (gap mod 4^s)`` upward, one per queried length, so whether a
+position holds an entry of ``g``, and whether that entry moves by ``c x
+4^s``, follows from the group counts and gaps alone. All three stages'
+selects are formed side by side from them, and the late gap sums meet the
+data once rather than once a stage. An IPv4 lookup counts the 32 IPv6 lengths as not queried. For
 example, an IPv6 lookup that queries lengths 64, 61 and 40 moves 61 down by
 two places and 40 down by 22, so they take ranks 0, 1 and 2. The turn by
 ``w`` then places ranks 0 to 31 as the first queries of the lanes and ranks

@@ -263,12 +263,8 @@ module jl_bf_pack #(
   // the group gaps, the deepest sums, are still being formed, and no stage
   // waits for the per-length ranks.
   wire [(INNER_STAGES+1)*JL_NLONG*HW-1:0] pk_in_step_hash;
-  wire [(GROUP_STAGES+1)*JL_NLONG-1:0] pk_block_valid;
   wire [(GROUP_STAGES+1)*JL_NLONG*HW-1:0] pk_block_hash;
-  // the last stage's gaps are spent
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [(GROUP_STAGES+1)*JL_NLONG*SHIFT_W-1:0] pk_block_gap;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GROUP_STAGES*JL_NLONG*4-1:0] pk_block_take;
   wire [JL_NLONG-1:0] pk_ranked_valid;
   wire [JL_NLONG*HW-1:0] pk_ranked_hash;
 
@@ -278,6 +274,7 @@ module jl_bf_pack #(
   genvar gp;
   genvar gc;
   genvar go;
+  genvar gg;
   generate
     // Inner step. The entry that sits at position x before stage s started
     // at x + o, where o is its inner gap modulo 4^s, so the selects are
@@ -316,49 +313,72 @@ module jl_bf_pack #(
       end
     end
 
-    // Group step. A group's queried lengths now fill the bottom of its
-    // positions, and each position carries its group's gap through the
-    // stages.
-    for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_block_in
-      localparam GRP = (JL_NLONG - 1 - gp) / GROUP;
-      assign pk_block_valid[gp] = (gp % GROUP) < pk_group_count[GRP*COUNT_W+:COUNT_W];
-      assign pk_block_hash[gp*HW+:HW] = pk_in_step_hash[(INNER_STAGES*JL_NLONG+gp)*HW+:HW];
-      assign pk_block_gap[gp*SHIFT_W+:SHIFT_W] = pk_group_gap[GRP*SHIFT_W+:SHIFT_W];
+    // Group step selects, from the group counts and gaps alone. Before
+    // stage s the block of group g fills positions 40 - 8g - (gap mod 4^s)
+    // upward, one for each of its queried lengths, so a position holds an
+    // entry of g when its offset into that range is below the group's count.
+    // An entry moves when digit s of its group's gap is c. The selects of all
+    // three stages are formed side by side, and no gap rides with the data,
+    // so the late gap sums meet each select once.
+    for (gs = 0; gs < GROUP_STAGES; gs = gs + 1) begin : g_group_sel
+      localparam STEP = 1 << (2 * gs);
+      localparam [SHIFT_W-1:0] LOW = STEP - 1;
+      for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_pos
+        for (gc = 0; gc < 4; gc = gc + 1) begin : g_from
+          localparam FROM = gp + gc * STEP;
+          if (FROM < JL_NLONG) begin : g_in
+            wire [NGROUP-1:0] gs_holds;
+            for (gg = 0; gg < NGROUP; gg = gg + 1) begin : g_grp
+              localparam integer BASE = JL_NLONG - GROUP - GROUP * gg;
+              localparam integer OFFSET = FROM - BASE;
+              localparam [7:0] OFFSET_W = OFFSET[7:0];
+              if (OFFSET > -STEP && OFFSET < GROUP) begin : g_near
+                wire [7:0] gs_at = {2'b00, pk_group_gap[gg*SHIFT_W+:SHIFT_W] & LOW} + OFFSET_W;
+                assign gs_holds[gg] = (gs_at < {4'd0, pk_group_count[gg*COUNT_W+:COUNT_W]}) &&
+                    (pk_group_gap[gg*SHIFT_W+2*gs+:2] == gc);
+              end else begin : g_far
+                assign gs_holds[gg] = 1'b0;
+              end
+            end
+            assign pk_block_take[(gs*JL_NLONG+gp)*4+gc] = gs_holds != {NGROUP{1'b0}};
+          end else begin : g_out
+            assign pk_block_take[(gs*JL_NLONG+gp)*4+gc] = 1'b0;
+          end
+        end
+      end
     end
+
+    // Group step data. A group's queried lengths now fill the bottom of its
+    // positions.
+    assign pk_block_hash[0+:JL_NLONG*HW] = pk_in_step_hash[INNER_STAGES*JL_NLONG*HW+:JL_NLONG*HW];
 
     for (gs = 0; gs < GROUP_STAGES; gs = gs + 1) begin : g_group
       localparam STEP = 1 << (2 * gs);
       localparam IN_P = gs * JL_NLONG;
       localparam OUT_P = (gs + 1) * JL_NLONG;
       for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_pos
-        wire [3:0] bl_take;
         wire [4*HW-1:0] bl_hash;
-        wire [4*SHIFT_W-1:0] bl_gap;
         for (gc = 0; gc < 4; gc = gc + 1) begin : g_from
           localparam FROM = gp + gc * STEP;
           if (FROM < JL_NLONG) begin : g_in
-            assign bl_take[gc] = pk_block_valid[IN_P+FROM] &&
-                (pk_block_gap[(IN_P+FROM)*SHIFT_W+2*gs+:2] == gc);
-            assign bl_hash[gc*HW+:HW] = {HW{bl_take[gc]}} & pk_block_hash[(IN_P+FROM)*HW+:HW];
-            assign bl_gap[gc*SHIFT_W+:SHIFT_W] =
-                {SHIFT_W{bl_take[gc]}} & pk_block_gap[(IN_P+FROM)*SHIFT_W+:SHIFT_W];
+            assign bl_hash[gc*HW+:HW] = {HW{pk_block_take[(gs*JL_NLONG+gp)*4+gc]}} &
+                pk_block_hash[(IN_P+FROM)*HW+:HW];
           end else begin : g_out
-            assign bl_take[gc] = 1'b0;
             assign bl_hash[gc*HW+:HW] = {HW{1'b0}};
-            assign bl_gap[gc*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
           end
         end
-        assign pk_block_valid[OUT_P+gp] = bl_take != 4'd0;
         assign pk_block_hash[(OUT_P+gp)*HW+:HW] = bl_hash[0+:HW] | bl_hash[HW+:HW] |
             bl_hash[2*HW+:HW] | bl_hash[3*HW+:HW];
-        assign pk_block_gap[(OUT_P+gp)*SHIFT_W+:SHIFT_W] = bl_gap[0+:SHIFT_W] |
-            bl_gap[SHIFT_W+:SHIFT_W] | bl_gap[2*SHIFT_W+:SHIFT_W] | bl_gap[3*SHIFT_W+:SHIFT_W];
       end
+    end
+
+    // a rank is filled when the last stage takes an entry into it
+    for (gp = 0; gp < JL_NLONG; gp = gp + 1) begin : g_ranked
+      assign pk_ranked_valid[gp] = pk_block_take[((GROUP_STAGES-1)*JL_NLONG+gp)*4+:4] != 4'd0;
     end
   endgenerate
 
-  assign pk_ranked_valid = pk_block_valid[GROUP_STAGES*JL_NLONG+:JL_NLONG];
-  assign pk_ranked_hash  = pk_block_hash[GROUP_STAGES*JL_NLONG*HW+:JL_NLONG*HW];
+  assign pk_ranked_hash = pk_block_hash[GROUP_STAGES*JL_NLONG*HW+:JL_NLONG*HW];
 
   // Lane order. Ranks 0 to 31 and ranks 32 to 47 each turn by w, so rank r
   // lands in lane (w + r) mod 32, two bits of w a stage. The turn amount is
