@@ -178,7 +178,11 @@ module jl_bf #(
   wire [LANES*JL_BF_BANK_W-1:0] bf_head_bank;
   wire [             LANES-1:0] bf_head_pop;
   wire [                   4:0] bf_oldest_lane;
+  // the lanes' own return is read by the checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                   8:0] bf_lane_qcredit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                   8:0] bf_qcredit_sum;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     LANES*COUNT_W-1:0] bf_lane_count;
@@ -200,6 +204,8 @@ module jl_bf #(
       .head_pop     (bf_head_pop),
       .oldest_lane_q(bf_oldest_lane),
       .qcredit_ret  (bf_lane_qcredit),
+      .in_credit    (bf_pk_qcredit),
+      .credit_sum   (bf_qcredit_sum),
       .lane_count   (bf_lane_count)
   );
 
@@ -283,7 +289,10 @@ module jl_bf #(
   // of the word and data, and the parity tree behind it, drives only the
   // RAMs of its group. The other copies keep their contents, which also
   // keeps them apart in synthesis. The request may still be up in the cycle
-  // after done, so that cycle takes no write.
+  // after done, so that cycle takes no write. While no write is pending, the
+  // copy of the requested bank follows the request's word and data whatever
+  // the request level, so the late request bit only sets the pending flag;
+  // a copy is read only while pending.
   localparam WR_GROUPS = JL_BF_BANKS >> JL_BF_WR_GROUP_AW;
   localparam WR_GROUP_W = JL_BF_BANK_W - JL_BF_WR_GROUP_AW;
 
@@ -293,13 +302,15 @@ module jl_bf #(
   reg  [          JL_BF_BANK_W-1:0] bf_wr_bank_q;
   reg  [  WR_GROUPS*BF_WORD_AW-1:0] bf_wr_word_q;
   reg  [WR_GROUPS*JL_BF_WORD_W-1:0] bf_wr_data_q;
+  wire                              bf_wr_open;
   wire                              bf_wr_take;
   wire                              bf_wr_urgent;
   wire [           JL_BF_BANKS-1:0] bf_wr_claim;
   wire                              bf_wr_claimed;
 
-  assign bf_wr_take = upd_bf_wr_req && (bf_wr_state_q == WR_IDLE) && (bf_wr_pend_q == {WR_GROUPS{1'b0}}) &&
+  assign bf_wr_open = (bf_wr_state_q == WR_IDLE) && (bf_wr_pend_q == {WR_GROUPS{1'b0}}) &&
       (bf_init_state_q == INIT_IDLE);
+  assign bf_wr_take = upd_bf_wr_req && bf_wr_open;
   assign bf_wr_urgent = (bf_wr_wait_q >= WAIT_LIMIT);
   assign bf_wr_claimed = (bf_wr_claim != {JL_BF_BANKS{1'b0}}) && !bf_init_wr_q;
 
@@ -344,7 +355,7 @@ module jl_bf #(
       if (bf_init_load) begin
         bf_wr_word_q[g*BF_WORD_AW+:BF_WORD_AW] <= bf_init_next;
         bf_wr_data_q[g*JL_BF_WORD_W+:JL_BF_WORD_W] <= {JL_BF_WORD_W{1'b0}};
-      end else if (bf_wr_take && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
+      end else if (bf_wr_open && (upd_bf_wr_bank[JL_BF_BANK_W-1-:WR_GROUP_W] == g[WR_GROUP_W-1:0])) begin
         bf_wr_word_q[g*BF_WORD_AW+:BF_WORD_AW] <= upd_bf_wr_word;
         bf_wr_data_q[g*JL_BF_WORD_W+:JL_BF_WORD_W] <= upd_bf_wr_data;
       end
@@ -522,7 +533,7 @@ module jl_bf #(
     end else begin
       bf_req_pcredit_ret <= bf_pcredit_over ? PRET_MAX[6:0] : bf_pcredit_sum[6:0];
       bf_pcredit_carry_q <= bf_pcredit_over ? bf_pcredit_sum - PRET_MAX : {CARRY_W{1'b0}};
-      bf_req_qcredit_ret <= {3'b000, bf_pk_qcredit} + bf_lane_qcredit;
+      bf_req_qcredit_ret <= bf_qcredit_sum;
       bf_req_ecredit_ret <= {2'b00, bf_pk_ecredit} + bf_rel_ecredit;
     end
   end

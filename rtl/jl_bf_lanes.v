@@ -29,6 +29,8 @@ module jl_bf_lanes #(
 
     output reg  [       4:0] oldest_lane_q,
     output reg  [       8:0] qcredit_ret,
+    input  wire [       5:0] in_credit,
+    output reg  [       8:0] credit_sum,
     output wire [(32*5)-1:0] lane_count
 );
 
@@ -264,9 +266,14 @@ module jl_bf_lanes #(
 
   // The oldest position moves at most 32 a cycle, one pop a lane, and the
   // credit return is its advance.
+  // The sum with the pack's surplus takes the late oldest position last.
+  reg [8:0] ln_credit_base;
+
   always @* begin
-    ln_advance  = ln_oldest - {ln_oldest_high_q, oldest_lane_q};
-    qcredit_ret = ln_advance[8:0];
+    ln_advance     = ln_oldest - {ln_oldest_high_q, oldest_lane_q};
+    qcredit_ret    = ln_advance[8:0];
+    ln_credit_base = {3'b000, in_credit} - {ln_oldest_high_q[8-LANE_W:0], oldest_lane_q};
+    credit_sum     = ln_oldest[8:0] + ln_credit_base;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -67,9 +67,7 @@ module jl_bf_pack #(
   localparam [JL_NLONG-1:0] V4_LENGTHS = {{(JL_NLONG - JL_NLONG_V4) {1'b0}}, {JL_NLONG_V4{1'b1}}};
   localparam [5:0] V4_QUERIES = JL_NLONG_V4;
   localparam [5:0] V6_QUERIES = JL_NLONG;
-  localparam [1:0] V4_ENTRIES = 2'd1;
   localparam [1:0] V6_ENTRIES = 2'd3;
-  localparam MAX_SPAN = 3;
 
   integer                        i;
   integer                        j;
@@ -100,9 +98,12 @@ module jl_bf_pack #(
   reg     [          RANK_W-1:0] pk_count;
   reg     [          RANK_W-1:0] pk_total;
   reg     [           RA_AW-1:0] pk_entry_next;
+  reg     [           RA_AW-1:0] pk_entry_v6;
+  reg     [           RA_AW-1:0] pk_entry_one;
+  reg     [                 1:0] pk_span_v6;
+  reg                            pk_single;
   reg                            pk_follow;
   reg     [                 1:0] pk_span;
-  reg     [          RANK_W-1:0] pk_issued;
   reg     [          RANK_W-1:0] pk_reserve;
   reg     [         ABOVE_W-1:0] pk_above;
   reg     [           POS_W-1:0] pk_wpos_v6;
@@ -182,10 +183,22 @@ module jl_bf_pack #(
     pk_follow = in_valid && !in_uncorrectable && (pk_lengths != {JL_NLONG{1'b0}}) &&
         (pk_lengths == pk_prev_q) && ((pk_lengths & ~in_same) == {JL_NLONG{1'b0}});
     pk_total = in_uncorrectable ? {RANK_W{1'b0}} : pk_count;
-    pk_span = (pk_follow || pk_total == {RANK_W{1'b0}}) ? 2'd1 : pk_total[5:4] +
-        {1'b0, pk_total[3:0] != 4'd0};
-    pk_issued = pk_follow ? {RANK_W{1'b0}} : pk_total;
     pk_reserve = in_family ? V6_QUERIES : V4_QUERIES;
+  end
+
+  // Span. An IPv4 lookup, a follower and an uncorrectable entry take one
+  // entry, so only the IPv6 count sets a longer span, and the flags pick
+  // after the compares.
+  always @* begin
+    if (pk_count_v6 > 6'd32) begin
+      pk_span_v6 = 2'd3;
+    end else if (pk_count_v6 > 6'd16) begin
+      pk_span_v6 = 2'd2;
+    end else begin
+      pk_span_v6 = 2'd1;
+    end
+    pk_single = pk_follow || in_uncorrectable || !in_family;
+    pk_span = pk_single ? 2'd1 : pk_span_v6;
   end
 
   // Stream position and probe-work surplus. Both families' sums are formed
@@ -208,21 +221,24 @@ module jl_bf_pack #(
     end
   end
 
-  // next entry pointer for each span, ahead of the span itself
+  // next entry pointer for each span, ahead of the flags
   always @* begin
-    pk_entry_next = pk_next_entry_q;
-    for (j = 1; j <= MAX_SPAN; j = j + 1) begin
-      if (pk_span == j[1:0]) begin
-        pk_entry_next = pk_next_entry_q + j[RA_AW-1:0];
-      end
-    end
+    pk_entry_v6 = pk_next_entry_q + {{(RA_AW - 2) {1'b0}}, pk_span_v6};
+    pk_entry_one = pk_next_entry_q + {{(RA_AW - 1) {1'b0}}, 1'b1};
+    pk_entry_next = pk_single ? pk_entry_one : pk_entry_v6;
   end
 
   // Credit surpluses of the arriving lookup, summed with the other returns
   // and registered by the filter stage top.
   always @* begin
-    pk_qcredit = in_valid ? pk_reserve - pk_issued : 6'd0;
-    pk_ecredit = in_valid ? (in_family ? V6_ENTRIES : V4_ENTRIES) - pk_span : 2'd0;
+    pk_qcredit = 6'd0;
+    pk_ecredit = 2'd0;
+    if (in_valid) begin
+      pk_qcredit = pk_follow ? pk_reserve : pk_surplus;
+      if (in_family) begin
+        pk_ecredit = V6_ENTRIES - ((pk_follow || in_uncorrectable) ? 2'd1 : pk_span_v6);
+      end
+    end
   end
 
   // Length i enters at position 47 - i, so its group of eight lengths g
@@ -332,12 +348,29 @@ module jl_bf_pack #(
               localparam integer BASE = JL_NLONG - GROUP - GROUP * gg;
               localparam integer OFFSET = FROM - BASE;
               localparam [7:0] OFFSET_W = OFFSET[7:0];
-              if (OFFSET > -STEP && OFFSET < GROUP) begin : g_near
-                wire [7:0] gs_at = {2'b00, pk_group_gap[gg*SHIFT_W+:SHIFT_W] & LOW} + OFFSET_W;
-                assign gs_holds[gg] = (gs_at < {4'd0, pk_group_count[gg*COUNT_W+:COUNT_W]}) &&
-                    (pk_group_gap[gg*SHIFT_W+2*gs+:2] == gc);
-              end else begin : g_far
+              localparam integer NEAR = (OFFSET < 0) ? -OFFSET : 0;
+              localparam [7:0] NEAR_LOW = NEAR[7:0];
+              // low + OFFSET < count, with the early count on one side
+              if (OFFSET <= -STEP || OFFSET >= GROUP) begin : g_far
                 assign gs_holds[gg] = 1'b0;
+              end else if (gs == 0) begin : g_first
+                wire [COUNT_W-1:0] gs_count = pk_group_count[gg*COUNT_W+:COUNT_W];
+                wire gs_digit = (pk_group_gap[gg*SHIFT_W+2*gs+:2] == gc);
+                assign gs_holds[gg] = (gs_count > OFFSET_W[COUNT_W-1:0]) && gs_digit;
+              end else if (OFFSET < 0) begin : g_below
+                wire [SHIFT_W-1:0] gs_low = pk_group_gap[gg*SHIFT_W+:SHIFT_W] & LOW;
+                wire [COUNT_W-1:0] gs_count = pk_group_count[gg*COUNT_W+:COUNT_W];
+                wire gs_digit = (pk_group_gap[gg*SHIFT_W+2*gs+:2] == gc);
+                wire [7:0] gs_limit = {4'd0, gs_count} + NEAR_LOW;
+                assign gs_holds[gg] = ({2'b00, gs_low} >= NEAR_LOW) && ({2'b00, gs_low} < gs_limit) &&
+                    gs_digit;
+              end else begin : g_above
+                wire [SHIFT_W-1:0] gs_low = pk_group_gap[gg*SHIFT_W+:SHIFT_W] & LOW;
+                wire [COUNT_W-1:0] gs_count = pk_group_count[gg*COUNT_W+:COUNT_W];
+                wire gs_digit = (pk_group_gap[gg*SHIFT_W+2*gs+:2] == gc);
+                wire [7:0] gs_limit = {4'd0, gs_count} - OFFSET_W;
+                assign gs_holds[gg] = (gs_count > OFFSET_W[COUNT_W-1:0]) &&
+                    ({2'b00, gs_low} < gs_limit) && gs_digit;
               end
             end
             assign pk_block_take[(gs*JL_NLONG+gp)*4+gc] = gs_holds != {NGROUP{1'b0}};

@@ -26,6 +26,8 @@ module jl_bf_poslen (
   // queried lengths in each group, and in the groups above each group
   reg     [     NGROUP*4-1:0] pl_group_count;
   reg     [NGROUP*RANK_W-1:0] pl_above;
+  reg     [       RANK_W-1:0] pl_pair_45;
+  reg     [       RANK_W-1:0] pl_pair_23;
 
   always @* begin
     for (g = 0; g < NGROUP; g = g + 1) begin
@@ -34,11 +36,15 @@ module jl_bf_poslen (
         pl_group_count[g*4+:4] = pl_group_count[g*4+:4] + {3'd0, queried[g*GROUP+j]};
       end
     end
-    pl_above[(NGROUP-1)*RANK_W+:RANK_W] = {RANK_W{1'b0}};
-    for (g = NGROUP - 2; g >= 0; g = g - 1) begin
-      pl_above[g*RANK_W+:RANK_W] = pl_above[(g+1)*RANK_W+:RANK_W] +
-          {2'b00, pl_group_count[(g+1)*4+:4]};
-    end
+    // sums of the groups above, no more than three adders deep
+    pl_pair_45 = {2'b00, pl_group_count[4*4+:4]} + {2'b00, pl_group_count[5*4+:4]};
+    pl_pair_23 = {2'b00, pl_group_count[2*4+:4]} + {2'b00, pl_group_count[3*4+:4]};
+    pl_above[5*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+    pl_above[4*RANK_W+:RANK_W] = {2'b00, pl_group_count[5*4+:4]};
+    pl_above[3*RANK_W+:RANK_W] = pl_pair_45;
+    pl_above[2*RANK_W+:RANK_W] = pl_pair_45 + {2'b00, pl_group_count[3*4+:4]};
+    pl_above[1*RANK_W+:RANK_W] = pl_pair_45 + pl_pair_23;
+    pl_above[0*RANK_W+:RANK_W] = (pl_pair_45 + {2'b00, pl_group_count[1*4+:4]}) + pl_pair_23;
   end
 
   // the shifted slots, of which the low eight are used

@@ -59,6 +59,7 @@ module tb;
   wire  [     31:0] head_pop;
   wire  [      4:0] oldest_lane_q;
   wire  [      8:0] qcredit_ret;
+  wire  [      8:0] credit_sum;
   wire  [ 32*5-1:0] lane_count;
   logic [     31:0] bank_freed = '0;
   wire  [     63:0] stg_valid_q;
@@ -116,6 +117,8 @@ module tb;
       .head_pop     (head_pop),
       .oldest_lane_q(oldest_lane_q),
       .qcredit_ret  (qcredit_ret),
+      .in_credit    (pk_qcredit),
+      .credit_sum   (credit_sum),
       .lane_count   (lane_count)
   );
 
@@ -588,6 +591,9 @@ module tb;
 
     // credit returns through the registers of the filter stage and the request unit
     qret = int'(pk_qcredit) + int'(qcredit_ret);
+    if (credit_sum != 9'(qret))
+      fail($sformatf("lane credit sum %0d, pack surplus %0d plus lane return %0d", credit_sum, pk_qcredit,
+                     qcredit_ret));
     eret += int'(pk_ecredit);
     q_returned += qret;
     e_returned += eret;
