@@ -1547,7 +1547,9 @@ lane is empty). A credit returns when that position moves past a query.
 The lanes compute the oldest position from their registered counts in the
 cycle after a pop, and the return goes straight into ``jl_bf``'s output
 register, so a lane place is free for an acceptance three cycles after its
-query issued.
+query issued. The lanes add the pack's surplus to the previous oldest
+position's complement ahead of time, so the late oldest position meets a
+single adder on its way to that register.
 Because every query of the lanes then lies between the oldest one and the
 write position, no lane ever holds more than ``BF_LANE_ROWS`` queries,
 whatever the other lanes do. Returning a credit when a query issues would
@@ -1715,7 +1717,10 @@ previous group is done. A bank answers one query a cycle, which matches the
 one word it reads a cycle, and coalescing saves reads and RAM power rather
 than answer slots. A positive answer that waits for a port costs its bank
 a cycle for each cycle it waits. The port pick works on the answer
-registers and reaches the bank's RAM enable through a few gates.
+registers and reaches the bank's RAM enable through a few gates. The bank
+chooses the entry it would answer and tests it against the word from its
+own registers, and the pick's take only enables the answer register and
+the entry updates, because it arrives late in the cycle.
 
 An engine write takes the RAM in a cycle in which the bank does not read,
 or at once when it has waited ``JL_HOLD_WAIT`` (16) cycles. Initialisation
@@ -1732,9 +1737,11 @@ otherwise drive the write data pins of every filter RAM from one input.
 has its own copy of the word address and data. In a cycle in which
 ``upd_bf_wr_req`` is high, no initialisation runs, no write of the stage is
 pending or in progress and the cycle is not the one after
-``bf_upd_wr_done``, the copy of bank ``upd_bf_wr_bank`` is loaded and the
-write becomes pending. The other copies keep their old contents, so each
-copy drives only its own RAM, and the bank's parity tree, which is formed
+``bf_upd_wr_done``, the write becomes pending. The copy of bank ``upd_bf_wr_bank`` takes the
+request's word and data in every cycle in which no write is pending or in
+progress, whatever the request level, so the late request bit only sets
+the pending flag, and a copy is read only while its write is pending. The
+other copies keep their old contents, so each copy drives only its own RAM, and the bank's parity tree, which is formed
 from the copy, ends at the pins of that RAM alone. With a copy shared by
 four banks, synthesis shares the parity tree too, and its last gate drove
 the parity pins of eight macros (-789 ps in the strict report). A request level is thus loaded once, even

@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 map: smtbmc yices
 cover: smtbmc yices
 
