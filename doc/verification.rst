@@ -250,7 +250,15 @@ lists is an error and fails the run.
        in bucket A; the hash table
        unchanged after every refusal, engine records in the log, clear entry
        with its length and prefix fields set, and the route inserted again
-       after a clear answering with its new next hop
+       after a clear answering with its new next hop. For routes of 16 bits
+       or less the route beside the bad entry is drawn so that the delete's
+       covering search reads neither of its buckets, and a further case puts
+       the double-bit error in a bucket of a shorter length. The delete must
+       then end with ECC_ERROR and leave the route in place, while a modify
+       still succeeds. With a covering route installed and the error only
+       below its length, the delete must succeed and lookups answer the
+       covering route. The test predicts the status of every delete from the
+       covering search over the current table
    * - t_backpressure
      - the status port held for 20,000 cycles while commands queue up, with
        lookups at 0.9 per cycle or more and within 1,024 cycles; the

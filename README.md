@@ -303,15 +303,6 @@ hash-table sizes, with the index at full size.
   lookups per cycle, and the routes of one /21 and length share one bank,
   so a /21 with very many routes at one length raises that bank's false
   positives. The targets' random lookups spread both.
-- `t_ecc_status 28` failed on the previous revision: the delete of a short
-  IPv6 route beside a bad hash-table entry returned ECC_ERROR where the
-  test expected OK. It passes on this revision. Whether the changes of the
-  probe unit or the testbench's changed random draws made the difference
-  was not determined, and the cause of the earlier failure was not found.
-  The covering-route search of a short delete probes the buckets of every
-  shorter length, and at the test's reduced table size
-  one of them can be the bucket of a bad entry, for which the
-  specification asks ECC_ERROR, which the test does not model.
 - The median latency target at full offered load is met by limiting the
   lookups in flight (LKP_LIMIT, default 24). At one lookup offered every
   cycle and one response a cycle, a cycle in which the reorder head is late
