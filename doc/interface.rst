@@ -279,13 +279,17 @@ Delete
    uncorrectable entry beside a clean match does not stop delete or modify.
    A route of length L of 16 or less is replaced in the index by the route
    that covers it, found by looking up the lengths L-1 down to 0 in turn.
-   If a length has no clean match in its two candidate buckets and one of
+   The search stops at the first length with a clean match, and the
+   buckets of shorter lengths are not read. If a length has no clean match in its two candidate buckets and one of
    them holds an uncorrectable entry, the covering route cannot be known, so
    the delete ends there with ECC_ERROR and nothing changed. Software clears
    the bad entry, reinserts the route it held and deletes again.
 
 Modify
-   The same checks as delete. Otherwise the route's next hop is replaced.
+   The same checks as delete on the route's own buckets. Otherwise the
+   route's next hop is replaced. A modify does not search for a covering
+   route, so an uncorrectable entry in a bucket of a shorter length does
+   not affect it.
 
 Clear entry
    If the hash-table entry at the given bank, bucket and way reads with an
